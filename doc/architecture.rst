@@ -1,0 +1,241 @@
+Tilefish-KVPA microarchitecture
+===============================
+
+Tilefish-KVPA keeps one free map per order and one allocated bitmap per order,
+and runs every accepted request through a short in-order engine pipeline. The
+front end accepts at most one request per cycle, the issue unit fires at most
+one operation per cycle, and after it fires an operation moves through the
+engine with a fixed timing and never stalls. Every micro-op therefore reaches a
+free map or the order table in acceptance order, and the issue unit is the
+only place that decides to wait.
+
+The externally visible behaviour is specified in ``interface.rst``. This page
+describes how the units split the work and what each unit promises to its
+neighbours.
+
+Block diagram
+-------------
+
+::
+
+   i_req[s] --> front end --> issue queue --> issue unit --+--> split engine ------+
+   o_rsp[s] <-- (arbiter,                     (counts,     +--> coalescing engine -+
+                 slots)  <--------- slot writes ---------------------------------+
+                                              plan, waits)                        |
+                                                                   micro-ops      |
+                          +-------------------------------------------------------+
+                          v
+          free map [0 .. MAX_ORDER-1]          order table
+          (queue, bitmap, summaries,           (allocated bitmaps,
+           refill walker)                       mark buffer)
+                          ^                         ^
+                          +----- initializer -------+
+   APB4 <--> register block <-- counts, errors
+   o_irq <--+
+
+Engine pipeline
+---------------
+
+The stages are named after the cycle in which an operation occupies them,
+counting from the cycle in which the issue unit fires it (IS).
+
+========  ==============================  ========================================
+Stage     Allocation and batch            Free
+========  ==============================  ========================================
+IS        Plan from the exact counts,     Wait decision against older frees
+          wait decision, count update
+X1        Queue pops and split tails in   Order-table check, buddy probes at every
+          every map of the plan           order from the free's order to
+                                          MAX_ORDER-2
+X2        Pages assembled, marks handed   Check status and probe results return,
+          to the order table, response    merge depth computed
+          written to the slot
+X3        --                              Buddy removes and merged insert, count
+                                          change, response written to the slot
+========  ==============================  ========================================
+
+An allocation accepted in cycle ``a`` fires in ``a+1`` at the earliest and its
+response is valid at the port in ``a+4``. A free is answered in ``a+5``.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+A free map can see in one cycle at most one X1 micro-op (a pop with its
+optional tail insert, or one probe) and one X3 update. The X3 update is older
+and is applied first. The issue unit guarantees the following, so the maps
+and the order table need no global knowledge.
+
+1. An allocation fires only when no free in X1, X2 or X3 has an order at or
+   below ``read_top``, the highest order that the allocation's plan reads. Its
+   pops and tails then touch only orders that no free in flight will change.
+2. A free fires only when no free in X1 or X2 shares a probed word with it.
+   The words probed at order ``m`` are ``page >> (m+6)``, so two frees of
+   orders ``fa`` and ``fb`` share a word exactly when ``max(fa, fb)`` is at
+   most MAX_ORDER-2 and their pages agree above bit ``MAX_ORDER+4``. The
+   younger free's probes then come after the older free's updates.
+3. An allocation fires only when every map it pops from will hold enough
+   queue entries in X1. The issue unit takes the registered queue count,
+   subtracts the pops of the allocation in X1 and adds its tail inserts.
+4. Nothing fires while a map or the order table raises ``o_busy``. A unit
+   that keeps ``o_busy`` low absorbs every micro-op of the following four
+   cycles.
+
+A check arriving at the order table in the same cycle as a mark is younger
+than the mark, because the mark comes from the X2 stage of an older
+allocation. A free's probe in X1 sees every pop and tail of an allocation that
+fired one cycle earlier, because those were applied at the end of that
+allocation's X1.
+
+Allocation plan
+---------------
+
+The plan is a pure function of the request and the exact free counts.
+Order ``k`` gives up its lowest blocks first, up to the count ``N``. The
+remaining need ``r`` is then taken from the next nonempty order ``j`` as
+``ceil(r / 2^(j-k))`` whole blocks, capped by that order's count, and so on
+upward. The last source block may be partly used. Its unused tail is the
+binary decomposition of the unused parts and holds at most one block per
+order between ``k`` and the source order. Every one of those orders is empty
+at that point, so the tail goes straight into the queues.
+
+With ``n = src_order - k``, ``u = src_used`` parts of the last block
+``B`` used and ``v = 2^n - u``, the tail has a block at order ``k+i`` for
+every set bit ``i`` of ``v``, and that block starts at page
+``B*2^src_order + (u + (v mod 2^i)) * 2^k``.
+
+The response lists the order-``k`` blocks in queue order, then the parts of
+every larger source block in address order, block by block. This is the
+sequence that ``N`` single allocations in a row would return.
+
+==============  =========================================================
+Plan field      Meaning
+==============  =========================================================
+``fits``        The free capacity at order ``k`` reaches ``N``
+``order``       Requested order ``k``
+``count``       Requested number of blocks ``N`` (1 for a single allocation)
+``take[j]``     Blocks popped from order ``j``, at most 16, 8, 4, 2 and 1
+                for ``j = k, k+1, k+2, k+3`` and above
+``src_order``   Highest order popped
+``src_used``    Order-``k`` parts used of the last block popped there
+``read_top``    ``src_order`` when the plan fits, MAX_ORDER-1 otherwise
+==============  =========================================================
+
+Units and their contracts
+-------------------------
+
+Every unit runs on ``i_clk`` with the synchronous active-low reset
+``i_rst_n``. Widths and structures come from ``tkv_pkg``. Block indices are
+given in the numbering of their own order (``page >> order``).
+
+Storage (``tkv_ram``, ``tkv_bank_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tkv_ram`` is a single-port RAM of 64-bit words with a one-cycle read. It
+maps arrays up to 1,024 bits to flops, arrays up to 4,096 bits to
+``fakeregfile_64x64`` and larger arrays to ``fakeram`` macros of 64-bit width.
+``tkv_bank_ram`` wraps one bank, or two banks split by the low bit of the word
+index when the array is over 4,096 bits. Each bank has a write buffer. A read
+returns the newest data, including a write presented in the same cycle. A
+bank's port serves a read first and drains one buffered write otherwise.
+``i_clear`` zeroes every word and keeps ``o_busy`` high until it is done.
+
+Free map (``tkv_free_map``, one per order)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every free block of the order is in exactly one place: the sorted queue of up
+to 16 entries, the bitmap, or the refill walker's staging. Every block in the
+bitmap or the staging is above every queue entry.
+
+====================  =========  ==============================================
+Port                  Stage      Meaning
+====================  =========  ==============================================
+``o_queue_block``     any        Queue entries, ascending, registered
+``o_queue_count``     any        Valid queue entries, registered
+``i_pop_n``           X1         Remove the first ``i_pop_n`` queue entries
+``i_tail``            X1         Insert a block after the pop of the same cycle
+``i_probe_valid``     X1         Probe ``i_probe_block``
+``o_probe_free``      X2         The probed block was free when probed
+``i_upd``             X3         Insert or remove one block
+``i_clear``           --         Start clearing every level
+``o_busy``            --         Registered, see the ordering rules
+``o_idle``            --         Nothing pending and the queue holds the lowest
+                                 ``min(count, 16)`` free blocks
+====================  =========  ==============================================
+
+An insert goes into the queue when it is below the last entry, evicting the
+last entry of a full queue into the bitmap, or when the queue is not full and
+the bitmap and staging are empty. Any other insert goes into the bitmap. A
+remove takes the block out of wherever it is. The refill walker runs while the
+queue is short and the bitmap is not empty. It finds the lowest bitmap blocks
+through the summary levels, clears them and appends them to the queue.
+
+Order table (``tkv_order_table``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order table holds one allocated bit per block of every order. A mark
+entry carries up to 16 blocks of one order and is kept in the mark buffer
+until it has been written, one read-modify-write per table word. A check
+reads the page's word at every order to which the page is aligned, looks up
+the mark buffer, and clears the bit of its own order in one atomic
+read-modify-write if it is set.
+
+==================  =====  =====================================================
+Port                Stage  Meaning
+==================  =====  =====================================================
+``i_mark``          X2     Blocks of one allocation, all of one order
+``i_check``         X1     Check and clear ``page`` at ``order``
+``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
+``i_clear``         --     Start clearing every table
+``o_busy``          --     Registered, see the ordering rules
+``o_idle``          --     Mark buffer and write buffers empty
+==================  =====  =====================================================
+
+Split engine (``tkv_split_plan``, ``tkv_split_engine``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tkv_split_plan`` is combinational and builds a ``plan_t`` from the request,
+the exact counts and the saturated capacities. The issue unit instantiates
+it. ``tkv_split_engine`` takes the fired plan into X1, drives ``i_pop_n`` and
+``i_tail`` of every map, captures the popped entries, and in X2 hands the
+marks to the order table and writes the response. A plan that does not fit
+touches no map and answers ``ST_NO_SPACE``.
+
+Coalescing engine (``tkv_coalesce``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tkv_coalesce`` takes a fired free into X1 and sends the check and the buddy
+probes, ``((page >> m) ^ 1)`` at every order ``m`` from the free's order to
+MAX_ORDER-2. In X2 the merge depth ``d`` is the first order whose buddy is
+not free, or MAX_ORDER-1. In X3 a passed check removes the buddy at every
+order from the free's order to ``d-1``, inserts ``page >> d`` at order ``d``,
+reports the count change and writes ``ST_OK``. A failed check changes nothing
+and writes its status and an error record.
+
+Issue unit (``tkv_issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The issue unit holds the exact free count of every order and the capacity of
+every order in its own blocks, saturated at 16. It pops the issue queue,
+applies the wait rules and fires one operation per cycle. A fired plan
+changes the counts in IS, a coalesced free in its X3, and the initializer
+with every block it emits.
+
+Front end (``tkv_frontend``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front end grants one stream per cycle in round-robin order with a
+registered ready. A stream is eligible when it has a free response slot and
+the issue queue has room, both counted with the request accepted in the
+current cycle, and it was not accepted in the current cycle. Requests with a
+decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``, ``ST_MISALIGNED``) are
+answered from the front end and never enter the engine. Each stream keeps
+RSP_SLOTS slots as a ring, so its responses leave in acceptance order.
+
+Initializer (``tkv_init``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset the initializer clears every RAM, then walks the pool in address
+order and emits, one per cycle, every maximal aligned block that avoids the
+reserved ranges. Each emitted block is inserted into its map through the X3
+update port and counted by the issue unit. When every map and the order table
+are idle, acceptance is enabled.

@@ -1,0 +1,237 @@
+Tilefish-KVPA interface specification
+=====================================
+
+Tilefish-KVPA hands out page indices from a pool of NUM_PAGES pages of
+64 KiB. A block of order ``m`` is ``2^m`` contiguous pages whose first page is
+a multiple of ``2^m``, for ``m`` from 0 to MAX_ORDER-1. Clients on up to eight
+streams ask for blocks and give them back, and the block merges freed buddies
+so that the pool never fragments for good. The block only manages indices. It
+never touches HBM.
+
+This page is everything that can be seen at the ports and registers. It is
+written so that a testbench and a reference model can be built from it alone.
+
+Parameters
+----------
+
+===============  =========  ===============================================
+Parameter        Default    Range and meaning
+===============  =========  ===============================================
+NUM_PAGES        2^20       Pool size in pages, a power of two from 2^12
+                            to 2^20
+MAX_ORDER        10         Number of orders, 4 to 10. Orders are
+                            0 to MAX_ORDER-1
+NUM_STREAMS      8          Request and response channel pairs, 1 to 8
+TAG_W            8          Tag width, 1 to 16
+RSP_SLOTS        2          Responses that one stream can have outstanding,
+                            1 to 4
+NUM_RSV          4          Reserved ranges, 1 to 8
+RSV_BASE         all 0      First page of each reserved range, 32 bits each
+RSV_COUNT        all 0      Pages in each reserved range, 32 bits each
+===============  =========  ===============================================
+
+``RSV_BASE`` and ``RSV_COUNT`` are packed arrays of NUM_RSV 32-bit fields,
+range ``i`` in bits ``32*i+31`` to ``32*i``.
+
+Ports
+-----
+
+Every signal is sampled on the rising edge of ``i_clk``. Per-stream signals
+are packed arrays with stream ``s`` in the ``s``-th field, so ``i_req_order``
+holds stream ``s`` in bits ``4*s+3`` to ``4*s``. In ``o_rsp_page`` the field
+of stream ``s`` and entry ``e`` starts at bit ``20*(16*s+e)``.
+
+==================  ======  =====================  ===============================
+Port                Dir     Width                  Meaning
+==================  ======  =====================  ===============================
+``i_clk``           in      1                      Clock
+``i_rst_n``         in      1                      Synchronous reset, active low
+``i_req_valid``     in      NUM_STREAMS            Request valid
+``o_req_ready``     out     NUM_STREAMS            Request ready
+``i_req_tag``       in      NUM_STREAMS x TAG_W    Tag, returned in the response
+``i_req_op``        in      NUM_STREAMS x 2        Operation code
+``i_req_order``     in      NUM_STREAMS x 4        Order
+``i_req_count``     in      NUM_STREAMS x 5        Block count of a batch
+``i_req_page``      in      NUM_STREAMS x 32       First page of a free
+``o_rsp_valid``     out     NUM_STREAMS            Response valid
+``i_rsp_ready``     in      NUM_STREAMS            Response ready
+``o_rsp_tag``       out     NUM_STREAMS x TAG_W    Tag of the request
+``o_rsp_status``    out     NUM_STREAMS x 3        Status code
+``o_rsp_count``     out     NUM_STREAMS x 5        Valid entries in ``o_rsp_page``
+``o_rsp_page``      out     NUM_STREAMS x 16 x 20  First pages of the blocks
+``i_psel``          in      1                      APB4 select
+``i_penable``       in      1                      APB4 enable
+``i_pwrite``        in      1                      APB4 write
+``i_paddr``         in      12                     APB4 byte address
+``i_pwdata``        in      32                     APB4 write data
+``i_pstrb``         in      4                      APB4 write strobes
+``i_pprot``         in      3                      APB4 protection, ignored
+``o_pready``        out     1                      APB4 ready
+``o_prdata``        out     32                     APB4 read data
+``o_pslverr``       out     1                      APB4 error
+``o_irq``           out     1                      Interrupt, active high
+==================  ======  =====================  ===============================
+
+Handshakes
+----------
+
+A request is accepted on a rising edge where ``i_req_valid`` and
+``o_req_ready`` of its stream are both high. Once ``i_req_valid`` is raised it
+must stay high, with the payload unchanged, until the request is accepted.
+``o_req_ready`` comes from a register and may depend on ``i_req_valid`` of
+earlier cycles only. At most one request is accepted per cycle over all
+streams, so acceptance defines one total order of all requests.
+
+A response is taken on a rising edge where ``o_rsp_valid`` and
+``i_rsp_ready`` of its stream are both high. The response holds its payload
+until it is taken. Responses on one stream leave in the order in which their
+requests were accepted. A stream whose response is not taken stops being
+accepted once it has RSP_SLOTS responses outstanding. Other streams go on
+without delay.
+
+Latency is counted in cycles from the rising edge that accepts a request to
+the first rising edge at which its response is valid. Response backpressure
+is not part of the latency, because a response that was valid and not taken
+counts as answered.
+
+Operations
+----------
+
+=======  ======  ===========================================================
+Code     Name    Meaning
+=======  ======  ===========================================================
+0        ALLOC   Allocate one block of order ``order``
+1        FREE    Free the block of order ``order`` that starts at ``page``
+2        BATCH   Allocate ``count`` blocks of order ``order``, all or none
+3        --      Reserved, answered ``BAD_REQUEST``
+=======  ======  ===========================================================
+
+``i_req_count`` is read by BATCH only and ``i_req_page`` by FREE only.
+
+Every accepted request produces exactly the response that it would produce
+if all requests ran one at a time in acceptance order. The policy is
+deterministic, so the response of every request can be predicted from the
+sequence of accepted requests.
+
+Allocation policy
+~~~~~~~~~~~~~~~~~
+
+An ALLOC of order ``k`` takes the lowest free block of the smallest order
+``j >= k`` that has a free block. If ``j > k``, the block is split: the
+allocation keeps its lowest ``2^k`` pages, and the upper halves at orders
+``j-1`` down to ``k`` become free blocks. For example, with only the order-3
+block at page 8 free, an ALLOC of order 0 returns page 8 and leaves free the
+blocks of page 9 (order 0), page 10 (order 1) and page 12 (order 2).
+
+A BATCH of ``N`` blocks returns exactly the ``N`` blocks, in the same order,
+that ``N`` ALLOC requests of order ``k`` accepted back to back would return.
+If fewer than ``N`` could be allocated it returns NO_SPACE and changes
+nothing. A batch never leaves part of its work behind.
+
+Free and coalescing
+~~~~~~~~~~~~~~~~~~~
+
+A FREE of ``(page, k)`` is valid when a live block of order ``k`` starts at
+``page``. A live block is one returned by an ALLOC or BATCH and not freed
+since. A valid FREE makes the block free and then merges it with its buddy,
+the block of the same order whose index differs in the lowest bit
+(``(page >> m) ^ 1`` at order ``m``), as long as the buddy is free, up to
+order MAX_ORDER-1. An invalid FREE changes nothing.
+
+A FREE's response is valid once the merge is complete for every request
+accepted after it.
+
+Status codes
+~~~~~~~~~~~~
+
+The first matching row decides the status.
+
+=====  ===============  =========================================================
+Code   Name             When
+=====  ===============  =========================================================
+2      BAD_REQUEST      Operation code 3, ``order`` at or above MAX_ORDER, or a
+                        BATCH with ``count`` 0 or above 16
+3      BAD_RANGE        FREE with ``page`` at or above NUM_PAGES
+4      MISALIGNED       FREE with ``page`` not a multiple of ``2^order``
+5      NOT_ALLOCATED    FREE where no live block starts at ``page``
+6      WRONG_ORDER      FREE where a live block of another order starts at
+                        ``page``
+1      NO_SPACE         ALLOC or BATCH that cannot be satisfied
+0      OK               Otherwise
+=====  ===============  =========================================================
+
+A response with a status other than OK changes no state. ``o_rsp_count`` is
+1 for an ALLOC with OK, ``count`` for a BATCH with OK and 0 otherwise. The
+entries of ``o_rsp_page`` at and beyond ``o_rsp_count`` read as zero.
+
+Requests that meet on one block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because requests take effect in acceptance order, two requests that meet on
+one block or buddy pair behave as if the earlier one had finished before the
+later one was accepted, even when they are accepted in consecutive cycles on
+different streams. The cases that a testbench should expect are these.
+
+- A FREE of block ``X`` accepted right after an ALLOC that returned ``X``'s
+  buddy does not merge with it. Accepted right before that ALLOC, the FREE
+  merges with the buddy, and the ALLOC then splits the merged block, so the
+  ALLOC may return ``X`` itself.
+- Two FREEs of one block: the first returns OK and the second NOT_ALLOCATED.
+- A FREE of a block followed by a FREE of its buddy: the second merges with
+  the first.
+- A FREE followed by an ALLOC that can only be satisfied by the merged block:
+  the ALLOC returns the merged block's lowest pages, never NO_SPACE.
+- A FREE of a page that a younger request allocates: the FREE is judged on
+  the state before the younger request.
+
+Reserved ranges and the initial pool
+------------------------------------
+
+Range ``i`` reserves the pages from ``RSV_BASE[i]`` to
+``RSV_BASE[i] + RSV_COUNT[i] - 1``. A range with a count of zero is empty,
+ranges may overlap and be unaligned, and pages at or beyond NUM_PAGES are
+ignored. A reserved page is never handed out, and a FREE of it returns
+NOT_ALLOCATED.
+
+After reset the pool is the set of maximal free blocks around the reserved
+ranges. They are found by walking from page 0 upward: at each unreserved page
+``p`` the block is the largest order ``m`` below MAX_ORDER for which ``p`` is a
+multiple of ``2^m`` and all of ``p`` to ``p + 2^m - 1`` are unreserved and
+below NUM_PAGES. The walk then continues at ``p + 2^m``. With NUM_PAGES 2^12,
+MAX_ORDER 4 and one range of base 5 and count 6, the pool starts with page 0
+(order 2), page 4 (order 0), page 11 (order 0), page 12 (order 2), page 16
+(order 3), and so on in blocks of order 3.
+
+Reset and initialization
+------------------------
+
+While ``i_rst_n`` is low, and until initialization completes after it,
+``o_req_ready`` and ``o_rsp_valid`` are low and ``STATUS.INIT_BUSY`` reads 1.
+A reset discards every outstanding request and every live allocation.
+Initialization takes about ``NUM_PAGES / 64`` cycles plus one cycle per block
+of the initial pool.
+
+Registers
+---------
+
+The register block is an APB4 slave on ``i_clk``. Every access completes with
+``o_pready`` in its first access cycle. A read of an address that is not in
+the table, or any write, returns ``o_pslverr`` high and changes nothing.
+
+=======================  ======  ======  ==================================
+Address                  Name    Access  Contents
+=======================  ======  ======  ==================================
+0x000                    ID      RO      0x544B5641
+0x004                    PARAMS  RO      Bits 4:0 log2(NUM_PAGES),
+                                         bits 11:8 MAX_ORDER,
+                                         bits 15:12 NUM_STREAMS - 1,
+                                         bits 19:16 NUM_RSV,
+                                         bits 23:20 RSP_SLOTS
+0x008                    STATUS  RO      Bit 0 INIT_BUSY, bit 1 IDLE (no
+                                         request in the engine)
+0x100 + 4 * m            FREE_m  RO      Free blocks of order ``m``, for ``m``
+                                         below MAX_ORDER
+=======================  ======  ======  ==================================
+
+``FREE_m`` is exact whenever ``STATUS.IDLE`` reads 1. ``o_irq`` is held low
+in this release.

@@ -1,0 +1,296 @@
+// Tilefish-KVPA page allocator top level
+//
+// The front end accepts one request per cycle into the issue unit, which fires
+// allocations into the split engine and frees into the coalescing engine. Both
+// engines act on the per-order free maps and the order table in a fixed-timing
+// pipeline, so every micro-op reaches its map in acceptance order. The
+// initializer owns the map update ports until the pool is built.
+module tkv_top
+  import tkv_pkg::*;
+#(
+    parameter int unsigned NUM_PAGES = 1 << 20,
+    parameter int unsigned MAX_ORDER = 10,
+    parameter int unsigned NUM_STREAMS = 8,
+    parameter int unsigned TAG_W = 8,
+    parameter int unsigned RSP_SLOTS = 2,
+    parameter int unsigned NUM_RSV = 4,
+    parameter logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] RSV_BASE = '0,
+    parameter logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] RSV_COUNT = '0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Request channels
+    input  logic [NUM_STREAMS-1:0]                     i_req_valid,
+    output logic [NUM_STREAMS-1:0]                     o_req_ready,
+    input  logic [NUM_STREAMS-1:0][         TAG_W-1:0] i_req_tag,
+    input  logic [NUM_STREAMS-1:0][               1:0] i_req_op,
+    input  logic [NUM_STREAMS-1:0][   TKV_ORDER_W-1:0] i_req_order,
+    input  logic [NUM_STREAMS-1:0][   TKV_COUNT_W-1:0] i_req_count,
+    input  logic [NUM_STREAMS-1:0][TKV_REQ_PAGE_W-1:0] i_req_page,
+
+    // Response channels
+    output logic [NUM_STREAMS-1:0]                                    o_rsp_valid,
+    input  logic [NUM_STREAMS-1:0]                                    i_rsp_ready,
+    output logic [NUM_STREAMS-1:0][        TAG_W-1:0]                 o_rsp_tag,
+    output logic [NUM_STREAMS-1:0][              2:0]                 o_rsp_status,
+    output logic [NUM_STREAMS-1:0][  TKV_COUNT_W-1:0]                 o_rsp_count,
+    output logic [NUM_STREAMS-1:0][TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] o_rsp_page,
+
+    // APB4 register port
+    input  logic                      i_psel,
+    input  logic                      i_penable,
+    input  logic                      i_pwrite,
+    input  logic [TKV_APB_ADDR_W-1:0] i_paddr,
+    input  logic [TKV_APB_DATA_W-1:0] i_pwdata,
+    input  logic [               3:0] i_pstrb,
+    input  logic [               2:0] i_pprot,
+    output logic                      o_pready,
+    output logic [TKV_APB_DATA_W-1:0] o_prdata,
+    output logic                      o_pslverr,
+
+    output logic o_irq
+);
+
+  // Issue queue between front end and issue unit
+  logic                                             op_valid;
+  op_t                                              op_head;
+  logic                                             op_pop;
+
+  // Fired operations
+  logic                                             alloc_fire;
+  logic                                             free_fire;
+  op_t                                              fire_op;
+  plan_t                                            fire_plan;
+
+  // Slot writes and error records
+  rsp_wr_t                                          split_rsp;
+  rsp_wr_t                                          merge_rsp;
+  err_rec_t                                         decode_err;
+  err_rec_t                                         check_err;
+
+  // Free map ports, one per order
+  block_t      [MAX_ORDER-1:0][TKV_QUEUE_DEPTH-1:0] queue_block;
+  qcount_t     [MAX_ORDER-1:0]                      queue_count;
+  count_t      [MAX_ORDER-1:0]                      pop_n;
+  logic        [MAX_ORDER-1:0]                      tail_valid;
+  block_t      [MAX_ORDER-1:0]                      tail_block;
+  logic        [MAX_ORDER-1:0]                      probe_valid;
+  block_t      [MAX_ORDER-1:0]                      probe_block;
+  logic        [MAX_ORDER-1:0]                      probe_free;
+  map_upd_t    [MAX_ORDER-1:0]                      merge_upd;
+  map_upd_t    [MAX_ORDER-1:0]                      map_upd;
+  logic        [MAX_ORDER-1:0]                      map_busy;
+  logic        [MAX_ORDER-1:0]                      map_idle;
+
+  // Order table ports
+  mark_t                                            mark;
+  check_t                                           check;
+  status_e                                          check_status;
+  logic                                             table_busy;
+  logic                                             table_idle;
+
+  // Counts and initialization
+  free_count_t [MAX_ORDER-1:0]                      free_count;
+  merge_t                                           merge;
+  init_blk_t                                        init_blk;
+  logic                                             init_clear;
+  logic                                             init_done;
+  logic                                             init_start;
+  logic                                             engine_busy;
+  logic                                             engine_idle;
+  logic                                             front_idle;
+  logic                                             issue_idle;
+
+  logic        [  NUM_RSV-1:0][ TKV_REQ_PAGE_W-1:0] rsv_base;
+  logic        [  NUM_RSV-1:0][ TKV_REQ_PAGE_W-1:0] rsv_count;
+
+  assign engine_busy = (|map_busy) | table_busy;
+  assign engine_idle = (&map_idle) & table_idle & issue_idle & front_idle;
+
+  tkv_frontend #(
+      .NUM_PAGES  (NUM_PAGES),
+      .MAX_ORDER  (MAX_ORDER),
+      .NUM_STREAMS(NUM_STREAMS),
+      .TAG_W      (TAG_W),
+      .RSP_SLOTS  (RSP_SLOTS)
+  ) u_frontend (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req_valid (i_req_valid),
+      .o_req_ready (o_req_ready),
+      .i_req_tag   (i_req_tag),
+      .i_req_op    (i_req_op),
+      .i_req_order (i_req_order),
+      .i_req_count (i_req_count),
+      .i_req_page  (i_req_page),
+      .o_rsp_valid (o_rsp_valid),
+      .i_rsp_ready (i_rsp_ready),
+      .o_rsp_tag   (o_rsp_tag),
+      .o_rsp_status(o_rsp_status),
+      .o_rsp_count (o_rsp_count),
+      .o_rsp_page  (o_rsp_page),
+      .i_accept_en (init_done),
+      .o_op_valid  (op_valid),
+      .o_op        (op_head),
+      .i_op_pop    (op_pop),
+      .i_split_rsp (split_rsp),
+      .i_merge_rsp (merge_rsp),
+      .o_err       (decode_err),
+      .o_idle      (front_idle)
+  );
+
+  tkv_issue #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER)
+  ) u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_op_valid   (op_valid),
+      .i_op         (op_head),
+      .o_op_pop     (op_pop),
+      .i_queue_count(queue_count),
+      .i_busy       (engine_busy),
+      .i_init_blk   (init_blk),
+      .i_merge      (merge),
+      .o_alloc_fire (alloc_fire),
+      .o_free_fire  (free_fire),
+      .o_fire_op    (fire_op),
+      .o_fire_plan  (fire_plan),
+      .o_free_count (free_count),
+      .o_idle       (issue_idle)
+  );
+
+  tkv_split_engine #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER)
+  ) u_split (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fire       (alloc_fire),
+      .i_op         (fire_op),
+      .i_plan       (fire_plan),
+      .i_queue_block(queue_block),
+      .o_pop_n      (pop_n),
+      .o_tail_valid (tail_valid),
+      .o_tail_block (tail_block),
+      .o_mark       (mark),
+      .o_rsp        (split_rsp)
+  );
+
+  tkv_coalesce #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER)
+  ) u_coalesce (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fire        (free_fire),
+      .i_op          (fire_op),
+      .o_probe_valid (probe_valid),
+      .o_probe_block (probe_block),
+      .i_probe_free  (probe_free),
+      .o_check       (check),
+      .i_check_status(check_status),
+      .o_upd         (merge_upd),
+      .o_merge       (merge),
+      .o_rsp         (merge_rsp),
+      .o_err         (check_err)
+  );
+
+  // Free maps, with the initializer on the update port while it builds the pool
+  for (genvar m = 0; m < MAX_ORDER; m++) begin : g_map
+    always_comb begin
+      map_upd[m] = merge_upd[m];
+      if (init_blk.valid && (init_blk.order == order_t'(m))) begin
+        map_upd[m].valid = 1'b1;
+        map_upd[m].kind  = UPD_INSERT;
+        map_upd[m].block = init_blk.block;
+      end
+    end
+
+    tkv_free_map #(
+        .NUM_PAGES(NUM_PAGES),
+        .MAX_ORDER(MAX_ORDER),
+        .ORDER    (m)
+    ) u_map (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_clear      (init_clear),
+        .o_queue_block(queue_block[m]),
+        .o_queue_count(queue_count[m]),
+        .i_pop_n      (pop_n[m]),
+        .i_tail_valid (tail_valid[m]),
+        .i_tail_block (tail_block[m]),
+        .i_probe_valid(probe_valid[m]),
+        .i_probe_block(probe_block[m]),
+        .o_probe_free (probe_free[m]),
+        .i_upd        (map_upd[m]),
+        .o_busy       (map_busy[m]),
+        .o_idle       (map_idle[m])
+    );
+  end
+
+  tkv_order_table #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER)
+  ) u_order_table (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (init_clear),
+      .i_mark        (mark),
+      .i_check       (check),
+      .o_check_status(check_status),
+      .o_busy        (table_busy),
+      .o_idle        (table_idle)
+  );
+
+  tkv_init #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER),
+      .NUM_RSV  (NUM_RSV)
+  ) u_init (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (init_start),
+      .i_rsv_base (rsv_base),
+      .i_rsv_count(rsv_count),
+      .o_clear    (init_clear),
+      .i_busy     (engine_busy),
+      .i_idle     (engine_idle),
+      .o_blk      (init_blk),
+      .o_done     (init_done)
+  );
+
+  tkv_regs #(
+      .NUM_PAGES  (NUM_PAGES),
+      .MAX_ORDER  (MAX_ORDER),
+      .NUM_STREAMS(NUM_STREAMS),
+      .RSP_SLOTS  (RSP_SLOTS),
+      .NUM_RSV    (NUM_RSV),
+      .RSV_BASE   (RSV_BASE),
+      .RSV_COUNT  (RSV_COUNT)
+  ) u_regs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_psel      (i_psel),
+      .i_penable   (i_penable),
+      .i_pwrite    (i_pwrite),
+      .i_paddr     (i_paddr),
+      .i_pwdata    (i_pwdata),
+      .i_pstrb     (i_pstrb),
+      .i_pprot     (i_pprot),
+      .o_pready    (o_pready),
+      .o_prdata    (o_prdata),
+      .o_pslverr   (o_pslverr),
+      .o_irq       (o_irq),
+      .i_free_count(free_count),
+      .i_init_done (init_done),
+      .i_idle      (engine_idle),
+      .i_decode_err(decode_err),
+      .i_check_err (check_err),
+      .o_rsv_base  (rsv_base),
+      .o_rsv_count (rsv_count),
+      .o_reinit    (init_start)
+  );
+
+endmodule
