@@ -1,0 +1,480 @@
+"""Unit tests of tkv_free_map against a model that is just the set of free blocks."""
+
+import bisect
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+QUEUE_DEPTH = 16
+BLOCK_W = 20
+WORD_BITS = 6
+CLOCK_NS = 10
+UPD_INSERT = 0
+UPD_REMOVE = 1
+
+# Harness prefix, NUM_PAGES, ORDER
+MAPS = {
+    "p4k_o0": (4096, 0),
+    "p4k_o3": (4096, 3),
+    "p16k_o0": (16384, 0),
+    "p1m_o0": (1 << 20, 0),
+    "p4k_o7": (4096, 7),
+    "p4k_o9": (4096, 9),
+}
+
+# Cycles a quiet map may take to refill its queue and drain its buffers
+SETTLE_LIMIT = 4000
+
+# Worst refill times, printed at the end of each layout test
+REFILL_LOG = os.path.join(os.environ.get("COCOTB_TEST_DIR", "."), "refill_cycles.txt")
+
+
+class FreeSet:
+    """The free blocks of one order, kept sorted."""
+
+    def __init__(self):
+        self.blocks = []
+        self.members = set()
+
+    def __len__(self):
+        return len(self.blocks)
+
+    def __contains__(self, block):
+        return block in self.members
+
+    def add(self, block):
+        assert block not in self.members, f"model: insert of free block {block}"
+        bisect.insort(self.blocks, block)
+        self.members.add(block)
+
+    def remove(self, block):
+        assert block in self.members, f"model: remove of block {block} that is not free"
+        self.blocks.pop(bisect.bisect_left(self.blocks, block))
+        self.members.discard(block)
+
+    def pop_lowest(self, count):
+        taken = self.blocks[:count]
+        del self.blocks[:count]
+        for block in taken:
+            self.members.discard(block)
+        return taken
+
+    def clear(self):
+        self.blocks = []
+        self.members = set()
+
+
+class MapHarness:
+    """Drives one map of the harness and checks it after every cycle."""
+
+    def __init__(self, dut, prefix, seed):
+        self.dut = dut
+        self.prefix = prefix
+        pages, order = MAPS[prefix]
+        self.num_blocks = pages >> order
+        self.rng = random.Random(seed)
+        self.model = FreeSet()
+        self.count = 0
+        self.queue = []
+        self.busy_hist = deque([True] * 4, maxlen=4)
+        self.busy = True
+        self.idle = False
+        self.cycle = 0
+        self.probes = 0
+        self.probe_hits = 0
+        self.history = deque(maxlen=12)
+        self.recent = deque(maxlen=4)
+
+    def sig(self, name):
+        return getattr(self.dut, f"{self.prefix}_{name}")
+
+    def drive_idle(self):
+        self.sig("clear").value = 0
+        self.sig("pop_n").value = 0
+        self.sig("tail_valid").value = 0
+        self.sig("tail_block").value = 0
+        self.sig("probe_valid").value = 0
+        self.sig("probe_block").value = 0
+        self.sig("upd").value = 0
+
+    @property
+    def may_issue(self):
+        """A map that had o_busy low in one of the last four cycles absorbs the op."""
+        return not all(self.busy_hist)
+
+    def read_outputs(self):
+        self.count = int(self.sig("queue_count").value)
+        raw = int(self.sig("queue_block").value)
+        mask = (1 << BLOCK_W) - 1
+        self.queue = [(raw >> (BLOCK_W * i)) & mask for i in range(self.count)]
+        self.busy = bool(int(self.sig("busy").value))
+        self.idle = bool(int(self.sig("idle").value))
+        self.busy_hist.append(self.busy)
+
+    def check_queue(self):
+        assert self.count <= QUEUE_DEPTH, f"{self.prefix}: queue count {self.count}"
+        expected = self.model.blocks[: self.count]
+        assert self.queue == expected, (
+            f"{self.prefix} cycle {self.cycle}: queue {self.queue} but the lowest "
+            f"free blocks are {expected}, last ops {list(self.history)}"
+        )
+
+    async def tick(self, pop=0, tail=None, probe=None, upd=None, clear=False):
+        """Apply one cycle of micro-ops at the next rising edge, then check."""
+        if pop or tail is not None or probe is not None or upd is not None:
+            assert self.may_issue, "testbench issued an op while the map was busy"
+        assert pop <= self.count
+        assert not (upd is not None and (pop or tail is not None))
+        assert not (probe is not None and (pop or tail is not None))
+        if upd is not None and probe is not None:
+            assert (upd[1] >> WORD_BITS) != (probe >> WORD_BITS)
+
+        self.history.append((self.cycle + 1, pop, tail, probe, upd, clear, self.count))
+        self.drive_idle()
+        if clear:
+            self.sig("clear").value = 1
+        self.sig("pop_n").value = pop
+        if tail is not None:
+            self.sig("tail_valid").value = 1
+            self.sig("tail_block").value = tail
+        if probe is not None:
+            self.sig("probe_valid").value = 1
+            self.sig("probe_block").value = probe
+        if upd is not None:
+            kind, block = upd
+            self.sig("upd").value = (1 << (BLOCK_W + 1)) | (kind << BLOCK_W) | block
+
+        await RisingEdge(self.dut.i_clk)
+        self.cycle += 1
+
+        # Model: the update is older than the pop and tail of the same cycle
+        if upd is not None:
+            kind, block = upd
+            if kind == UPD_INSERT:
+                self.model.add(block)
+            else:
+                self.model.remove(block)
+            self.recent.append(upd)
+        expect_free = None
+        if probe is not None:
+            expect_free = probe in self.model
+        if pop:
+            self.model.pop_lowest(pop)
+        if tail is not None:
+            self.model.add(tail)
+        if clear:
+            self.model.clear()
+
+        await FallingEdge(self.dut.i_clk)
+        self.drive_idle()
+        self.read_outputs()
+        self.check_queue()
+        if expect_free is not None:
+            self.probes += 1
+            got = bool(int(self.sig("probe_free").value))
+            self.probe_hits += int(got)
+            assert got == expect_free, (
+                f"{self.prefix} cycle {self.cycle}: probe of {probe} answered {got}, "
+                f"model says {expect_free}"
+            )
+
+    async def clear(self):
+        await self.tick(clear=True)
+        while self.busy:
+            await self.tick()
+
+    async def settle(self, limit=SETTLE_LIMIT):
+        """Idle until o_idle rises, then check that the queue is full or holds everything."""
+        for waited in range(limit):
+            if self.idle:
+                assert self.count == min(len(self.model), QUEUE_DEPTH), (
+                    f"{self.prefix}: idle with {self.count} queued and {len(self.model)} free"
+                )
+                return waited
+            await self.tick()
+        raise AssertionError(f"{self.prefix}: o_idle did not rise within {limit} cycles")
+
+    async def load(self, blocks):
+        """Initializer-style ascending inserts, one per cycle while o_busy was low."""
+        for block in sorted(blocks):
+            while self.busy:
+                await self.tick()
+            await self.tick(upd=(UPD_INSERT, block))
+
+    # Random choices
+
+    def nonfree(self, lo=0, hi=None):
+        hi = self.num_blocks if hi is None else min(hi, self.num_blocks)
+        lo = max(0, min(lo, hi - 1))
+        for _ in range(24):
+            block = self.rng.randrange(lo, hi)
+            if block not in self.model:
+                return block
+        return None
+
+    def some_free(self):
+        if not self.model.blocks:
+            return None
+        if self.rng.random() < 0.5:
+            index = self.rng.randrange(min(len(self.model), 2 * QUEUE_DEPTH))
+        else:
+            index = self.rng.randrange(len(self.model))
+        return self.model.blocks[index]
+
+    def frontier_word(self):
+        """First word of the lowest free block outside the queue, where the walker works."""
+        index = min(self.count, len(self.model) - 1)
+        return (self.model.blocks[index] >> WORD_BITS) << WORD_BITS
+
+    def insert_candidate(self):
+        choice = self.rng.random()
+        if choice < 0.15 and self.model.blocks:
+            base = self.frontier_word()
+            return self.nonfree(base, base + (1 << WORD_BITS))
+        if choice < 0.45 and self.model.blocks:
+            # Near the queue, so that inserts land below its last entry
+            top = self.model.blocks[min(len(self.model), QUEUE_DEPTH + 4) - 1]
+            return self.nonfree(0, top + 2)
+        if choice < 0.65 and self.model.blocks:
+            # In the word of a free block, to meet staging and pending operations
+            base = (self.some_free() >> WORD_BITS) << WORD_BITS
+            return self.nonfree(base, base + (1 << WORD_BITS))
+        return self.nonfree()
+
+    def random_upd(self):
+        choice = self.rng.random()
+        if choice < 0.15 and self.recent:
+            # Undo a recent update while it may still wait in the map's buffers
+            kind, block = self.recent[self.rng.randrange(len(self.recent))]
+            if kind == UPD_INSERT and block in self.model:
+                return (UPD_REMOVE, block)
+            if kind == UPD_REMOVE and block not in self.model:
+                return (UPD_INSERT, block)
+        if choice < 0.25 and self.model.blocks:
+            base = self.frontier_word()
+            members = [b for b in self.model.blocks[self.count : self.count + 64] if b >> WORD_BITS == base >> WORD_BITS]
+            if members:
+                return (UPD_REMOVE, self.rng.choice(members))
+        if self.rng.random() < 0.5:
+            block = self.insert_candidate()
+            return None if block is None else (UPD_INSERT, block)
+        block = self.some_free()
+        return None if block is None else (UPD_REMOVE, block)
+
+    def random_probe(self):
+        if self.rng.random() < 0.6 and self.model.blocks:
+            block = self.some_free()
+            if self.rng.random() < 0.3:
+                block ^= 1
+            return min(block, self.num_blocks - 1)
+        return self.rng.randrange(self.num_blocks)
+
+    async def random_traffic(self, cycles, pop_weight=0.25):
+        """Random legal micro-ops, with lockstep updates two cycles after probes."""
+        lockstep = {}
+        for _ in range(cycles):
+            if not self.may_issue:
+                lockstep.pop(self.cycle + 1, None)
+                await self.tick()
+                continue
+            pending = lockstep.pop(self.cycle + 1, None)
+            upd = None
+            if pending is not None:
+                kind, block = pending
+                if kind == UPD_REMOVE and block in self.model:
+                    upd = pending
+                elif kind == UPD_INSERT:
+                    base = (block >> WORD_BITS) << WORD_BITS
+                    fresh = self.nonfree(base, base + (1 << WORD_BITS))
+                    if fresh is not None:
+                        upd = (UPD_INSERT, fresh)
+            choice = self.rng.random()
+            if upd is None and choice < pop_weight:
+                pop = self.rng.randrange(0, self.count + 1)
+                tail = None
+                if self.rng.random() < 0.3:
+                    for _ in range(24):
+                        candidate = self.rng.randrange(self.num_blocks)
+                        popped = set(self.model.blocks[:pop])
+                        if candidate not in self.model or candidate in popped:
+                            tail = candidate
+                            break
+                await self.tick(pop=pop, tail=tail)
+                continue
+            probe = None
+            if choice < pop_weight + 0.35:
+                probe = self.random_probe()
+                if upd is not None and (upd[1] >> WORD_BITS) == (probe >> WORD_BITS):
+                    probe = None
+                if probe is not None and self.rng.random() < 0.5:
+                    if probe in self.model:
+                        lockstep[self.cycle + 3] = (UPD_REMOVE, probe)
+                    else:
+                        lockstep[self.cycle + 3] = (UPD_INSERT, probe)
+            if upd is None and self.rng.random() < 0.55:
+                upd = self.random_upd()
+                if upd is not None and probe is not None:
+                    if (upd[1] >> WORD_BITS) == (probe >> WORD_BITS):
+                        upd = None
+            await self.tick(probe=probe, upd=upd)
+
+    async def measure_refill(self, rounds):
+        """Pop 16 from a quiet map and count the cycles until 16 are queued again."""
+        worst = None
+        for _ in range(rounds):
+            await self.settle()
+            if len(self.model) < 2 * QUEUE_DEPTH:
+                break
+            await self.tick(pop=QUEUE_DEPTH)
+            target = min(len(self.model), QUEUE_DEPTH)
+            cycles = 1
+            while self.count < target:
+                await self.tick()
+                cycles += 1
+                assert cycles < SETTLE_LIMIT, f"{self.prefix}: refill stalled"
+            worst = cycles if worst is None else max(worst, cycles)
+        return worst
+
+
+async def start(dut, prefix, seed):
+    harness = MapHarness(dut, prefix, seed)
+    for name in MAPS:
+        MapHarness(dut, name, 0).drive_idle()
+    dut.i_rst_n.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await ClockCycles(dut.i_clk, 4)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await FallingEdge(dut.i_clk)
+    harness.read_outputs()
+    # RAM contents are unknown after reset, as in the top level before its initializer runs
+    await harness.clear()
+    assert harness.count == 0
+    return harness
+
+
+def log_refill(prefix, layout, cycles, free):
+    if cycles is None:
+        line = f"{prefix} {layout}: not measured, only {free} free blocks"
+    else:
+        line = f"{prefix} {layout}: worst {cycles} cycles to refill 16 after a pop of 16 ({free} free)"
+    print(line)
+    with open(REFILL_LOG, "a") as handle:
+        handle.write(line + "\n")
+
+
+async def random_run(dut, prefix, seed, cycles, fill):
+    harness = await start(dut, prefix, seed)
+    rng = random.Random(seed + 1)
+    blocks = rng.sample(range(harness.num_blocks), min(fill, harness.num_blocks))
+    await harness.load(blocks)
+    await harness.settle()
+    for phase in range(4):
+        await harness.random_traffic(cycles // 5, pop_weight=0.15 + 0.1 * phase)
+        await harness.settle()
+    # Few pops, so that the queue stays full and inserts below it evict
+    spare = [b for b in range(harness.num_blocks) if b not in harness.model]
+    await harness.load(rng.sample(spare, min(fill // 2, len(spare))))
+    dut._log.info("%s: %d free before the eviction phase", prefix, len(harness.model))
+    await harness.random_traffic(cycles // 5, pop_weight=0.03)
+    await harness.settle()
+    # A clear straight after traffic, with buffers and the walker still busy
+    await harness.random_traffic(300)
+    await harness.clear()
+    assert harness.count == 0
+    blocks = rng.sample(range(harness.num_blocks), min(fill // 2, harness.num_blocks))
+    await harness.load(blocks)
+    await harness.random_traffic(cycles // 4)
+    await harness.settle()
+    dut._log.info(
+        "%s: %d cycles, %d probes (%d free), %d free blocks at the end",
+        prefix,
+        harness.cycle,
+        harness.probes,
+        harness.probe_hits,
+        len(harness.model),
+    )
+
+
+async def layout_run(dut, prefix, seed, stride, label, limit=None):
+    harness = await start(dut, prefix, seed)
+    rng = random.Random(seed)
+    blocks = []
+    for base in range(0, harness.num_blocks, stride):
+        blocks.append(base + rng.randrange(min(stride, harness.num_blocks - base)))
+        if limit is not None and len(blocks) >= limit:
+            break
+    await harness.load(blocks)
+    worst = await harness.measure_refill(rounds=8)
+    log_refill(prefix, label, worst, len(harness.model))
+    # Traffic on the sparse layout, then everything popped
+    await harness.random_traffic(600)
+    await harness.settle()
+    while harness.count:
+        await harness.tick(pop=harness.count)
+        await harness.settle()
+    assert len(harness.model) == 0
+
+
+@cocotb.test()
+async def test_random_4k_order0(dut):
+    await random_run(dut, "p4k_o0", 11, 6000, 300)
+
+
+@cocotb.test()
+async def test_random_4k_order3(dut):
+    await random_run(dut, "p4k_o3", 12, 4000, 200)
+
+
+@cocotb.test()
+async def test_random_16k_order0(dut):
+    await random_run(dut, "p16k_o0", 13, 6000, 600)
+
+
+@cocotb.test()
+async def test_random_1m_order0(dut):
+    await random_run(dut, "p1m_o0", 14, 2000, 400)
+
+
+@cocotb.test()
+async def test_random_top_order(dut):
+    await random_run(dut, "p4k_o7", 15, 4000, 24)
+
+
+@cocotb.test()
+async def test_random_eight_blocks(dut):
+    await random_run(dut, "p4k_o9", 16, 2000, 6)
+
+
+@cocotb.test()
+async def test_dense_4k(dut):
+    harness = await start(dut, "p4k_o0", 21)
+    await harness.load(range(0, 700))
+    worst = await harness.measure_refill(rounds=8)
+    log_refill("p4k_o0", "dense", worst, len(harness.model))
+    await harness.random_traffic(1500, pop_weight=0.3)
+    await harness.settle()
+
+
+@cocotb.test()
+async def test_scattered_leaf_16k(dut):
+    await layout_run(dut, "p16k_o0", 31, 64, "one free block per leaf word")
+
+
+@cocotb.test()
+async def test_scattered_summary_16k(dut):
+    await layout_run(dut, "p16k_o0", 32, 4096, "one free block per summary word")
+
+
+@cocotb.test()
+async def test_scattered_leaf_1m(dut):
+    await layout_run(dut, "p1m_o0", 33, 64, "one free block per leaf word", limit=160)
+
+
+@cocotb.test()
+async def test_scattered_summary_1m(dut):
+    await layout_run(dut, "p1m_o0", 34, 4096, "one free block per summary word")
