@@ -1,0 +1,603 @@
+"""Order table unit test: random marks and checks against the reference model."""
+
+from __future__ import annotations
+
+import os
+import random
+from collections import Counter, deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from order_table_model import ST_OK, STATUS_NAMES, OrderTableModel
+
+BATCH_MAX = 16
+PAGE_W = 20
+
+# Slots already committed ahead of the current cycle, as the issue unit may
+# have fired them before it saw o_busy
+ISSUE_LAG = 4
+
+HOT_WINDOW = 1024
+PHASES = ("mixed", "mark_storm", "check_storm", "sparse")
+
+
+def as_int(value):
+    """Integer value of a signal, or None while any bit is unknown."""
+    try:
+        return int(value)
+    except ValueError:
+        return None
+
+
+class Slot:
+    """Traffic of one cycle: an optional mark, then an optional check."""
+
+    __slots__ = ("mark", "check", "expect")
+
+    def __init__(self, mark=None, check=None):
+        self.mark = mark
+        self.check = check
+        self.expect = None
+
+
+class Traffic:
+    """Issue-side stimulus. Marks only take free pages, as the split engine
+    would, and every slot is run through the model when it is committed."""
+
+    def __init__(self, rng: random.Random, num_pages: int, max_order: int) -> None:
+        self.rng = rng
+        self.num_pages = num_pages
+        self.max_order = max_order
+        self.model = OrderTableModel(num_pages, max_order)
+        self.used = bytearray(num_pages)
+        self.used_pages = 0
+        self.live: list[tuple[int, int]] = []
+        self.live_index: dict[tuple[int, int], int] = {}
+        self.freed: deque[tuple[int, int]] = deque(maxlen=64)
+        self.stale: list[tuple[int, int]] = []
+        self.pending: deque[Slot] = deque()
+        self.phase = "mixed"
+        self.phase_left = 0
+        self.window = 0
+        self.double_order = 0
+        self.random_fill = True
+        self.large_order = max(1, max_order - 3)
+        self.large_base = num_pages - num_pages // 4
+
+    # Page bookkeeping
+    def block_free(self, order: int, block: int) -> bool:
+        base = block << order
+        return self.used.find(1, base, base + (1 << order)) < 0
+
+    def take(self, order: int, block: int) -> None:
+        base = block << order
+        self.used[base : base + (1 << order)] = b"\x01" * (1 << order)
+        self.used_pages += 1 << order
+        self.live_index[(order, block)] = len(self.live)
+        self.live.append((order, block))
+
+    def release(self, order: int, block: int) -> None:
+        base = block << order
+        self.used[base : base + (1 << order)] = bytes(1 << order)
+        self.used_pages -= 1 << order
+        index = self.live_index.pop((order, block))
+        last = self.live.pop()
+        if index < len(self.live):
+            self.live[index] = last
+            self.live_index[last] = index
+
+    def clear(self) -> None:
+        self.stale = [(order, block << order) for order, block in self.live]
+        self.model.clear()
+        self.used = bytearray(self.num_pages)
+        self.used_pages = 0
+        self.live.clear()
+        self.live_index.clear()
+        self.freed.clear()
+        self.pending.clear()
+
+    def apply(self, slot: Slot) -> Slot:
+        if slot.mark is not None:
+            order, blocks = slot.mark
+            self.model.mark(order, blocks)
+            for block in blocks:
+                self.take(order, block)
+        if slot.check is not None:
+            order, page = slot.check
+            slot.expect = self.model.check(order, page)
+            if slot.expect == ST_OK:
+                self.release(order, page >> order)
+                self.freed.append((order, page))
+        return slot
+
+    # Choices
+    def pick_order(self) -> int:
+        if self.rng.random() < 0.5:
+            return self.rng.randrange(min(4, self.max_order))
+        return self.rng.randrange(self.max_order)
+
+    def random_block(self, order: int, spread: bool = False) -> int:
+        # Small blocks stay out of the top quarter of the pool and only the top
+        # order uses its last eighth, so the large orders always find room
+        top = self.num_pages - self.num_pages // 8
+        if order == self.max_order - 1 and self.rng.random() < 0.8:
+            return self.rng.randrange(top >> order, self.num_pages >> order)
+        if order >= self.large_order and self.rng.random() < 0.8:
+            low = self.large_base >> order
+            return self.rng.randrange(low, max(low + 1, top >> order))
+        if not spread and self.rng.random() < 0.6:
+            low = self.window >> order
+            high = max(low + 1, (self.window + HOT_WINDOW) >> order)
+            return self.rng.randrange(low, high)
+        return self.rng.randrange(self.large_base >> order)
+
+    def new_mark(self, order=None, count=None, style=None, spread=False):
+        order = self.pick_order() if order is None else order
+        count = self.rng.randint(1, BATCH_MAX) if count is None else count
+        if style is None:
+            style = "scattered" if self.rng.random() < 0.35 else "contiguous"
+        limit = self.num_pages >> order
+        blocks: list[int] = []
+        if style == "contiguous":
+            block = self.random_block(order)
+            start = block
+            while len(blocks) < count and block < limit and block - start < 4 * count:
+                if self.block_free(order, block):
+                    blocks.append(block)
+                block += 1
+        else:
+            for _ in range(4 * count):
+                if len(blocks) == count:
+                    break
+                block = self.random_block(order, spread)
+                if block not in blocks and self.block_free(order, block):
+                    blocks.append(block)
+        return (order, blocks) if blocks else None
+
+    def live_at(self, order: int):
+        choices = [entry for entry in self.live if entry[0] == order]
+        return self.rng.choice(choices) if choices else None
+
+    def new_check(self, kind=None):
+        rng = self.rng
+        if kind is None:
+            kind = rng.choices(
+                ("live", "random", "freed", "wrong", "stale"), weights=(55, 20, 10, 10, 5)
+            )[0]
+        if kind == "live" and self.live:
+            order, block = rng.choice(self.live)
+            return (order, block << order)
+        if kind == "freed" and self.freed:
+            return rng.choice(self.freed)
+        if kind == "stale" and self.stale:
+            return rng.choice(self.stale)
+        if kind == "wrong" and self.live:
+            order, block = rng.choice(self.live)
+            page = block << order
+            others = [k for k in range(self.max_order) if k != order and page % (1 << k) == 0]
+            if others:
+                return (rng.choice(others), page)
+        order = self.pick_order()
+        return (order, self.random_block(order) << order)
+
+    # Patterns
+    def pattern(self) -> None:
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.08:
+            self.free_storm()
+        elif choice < 0.25:
+            # Back-to-back frees of one block, every order in turn
+            order = self.double_order
+            self.double_order = (self.double_order + 1) % self.max_order
+            entry = self.live_at(order)
+            if entry is None:
+                mark = self.new_mark(order=order, count=1)
+                if mark is None:
+                    return
+                self.pending.append(self.apply(Slot(mark=mark)))
+                entry = (order, mark[1][0])
+            page = entry[1] << order
+            for _ in range(rng.choice((2, 2, 3))):
+                self.pending.append(self.apply(Slot(check=(order, page))))
+        elif choice < 0.35:
+            # Frees of two blocks of one word back to back, then the first again
+            order = rng.randrange(self.max_order)
+            mark = self.new_mark(order=order, count=2, style="contiguous")
+            if mark is not None and len(mark[1]) == 2:
+                first, second = (block << order for block in mark[1])
+                self.pending.append(self.apply(Slot(mark=mark)))
+                for _ in range(rng.randint(0, 6)):
+                    self.pending.append(self.apply(Slot()))
+                for page in (first, second, first):
+                    self.pending.append(self.apply(Slot(check=(order, page))))
+        elif choice < 0.5:
+            # Mark and check of one block in the same cycle
+            mark = self.new_mark()
+            if mark is not None:
+                order, blocks = mark
+                check = (order, rng.choice(blocks) << order)
+                self.pending.append(self.apply(Slot(mark=mark, check=check)))
+        elif choice < 0.65:
+            # Check of a block marked one cycle earlier
+            mark = self.new_mark()
+            if mark is not None:
+                order, blocks = mark
+                self.pending.append(self.apply(Slot(mark=mark)))
+                check = (order, rng.choice(blocks) << order)
+                follow = self.new_mark() if rng.random() < 0.5 else None
+                self.pending.append(self.apply(Slot(mark=follow, check=check)))
+        elif choice < 0.8:
+            # Scattered batch, then frees of its blocks while it drains
+            mark = self.new_mark(order=rng.randrange(min(3, self.max_order)), style="scattered")
+            if mark is not None:
+                order, blocks = mark
+                self.pending.append(self.apply(Slot(mark=mark)))
+                for _ in range(rng.randint(1, 4)):
+                    block = rng.choice(blocks)
+                    page = block << order
+                    others = [k for k in range(self.max_order) if page % (1 << k) == 0]
+                    check_order = order if rng.random() < 0.7 else rng.choice(others)
+                    self.pending.append(self.apply(Slot(check=(check_order, page))))
+        else:
+            # Free at the wrong order
+            self.pending.append(self.apply(Slot(check=self.new_check("wrong"))))
+
+    def free_storm(self) -> None:
+        """Passed frees of one order in a different word every cycle, which
+        fills that table's write buffer as fast as the port allows."""
+        order = self.rng.randrange(self.max_order)
+        words: dict[int, int] = {}
+        for _ in range(3):
+            for entry_order, block in self.live:
+                if entry_order == order:
+                    words.setdefault(block >> 6, block)
+            if len(words) >= 16:
+                break
+            mark = self.new_mark(order=order, count=BATCH_MAX, style="scattered", spread=True)
+            if mark is None:
+                break
+            self.pending.append(self.apply(Slot(mark=mark)))
+            # Idle slots let the new marks reach the RAM, so that every free
+            # below writes its word back
+            for _ in range(2 * BATCH_MAX + 2):
+                self.pending.append(self.apply(Slot()))
+        for block in list(words.values())[:24]:
+            self.pending.append(self.apply(Slot(check=(order, block << order))))
+
+    def next_slot(self) -> Slot:
+        if not self.pending:
+            if not self.random_fill:
+                return Slot()
+            self.fill()
+        return self.pending.popleft()
+
+    def fill(self) -> None:
+        rng = self.rng
+        if self.phase_left == 0:
+            self.phase = rng.choice(PHASES)
+            self.phase_left = rng.randint(100, 300)
+            self.window = rng.randrange(0, self.large_base - HOT_WINDOW + 1, HOT_WINDOW // 4)
+        self.phase_left -= 1
+
+        if rng.random() < 0.15:
+            self.pattern()
+            if self.pending:
+                return
+
+        mark_p, check_p = {
+            "mixed": (0.4, 0.5),
+            "mark_storm": (0.9, 0.3),
+            "check_storm": (0.1, 1.0),
+            "sparse": (0.1, 0.1),
+        }[self.phase]
+        if self.used_pages > 0.5 * self.num_pages:
+            mark_p *= 0.2
+        mark = None
+        if rng.random() < mark_p:
+            if self.phase == "mark_storm":
+                mark = self.new_mark(order=rng.randrange(min(2, self.max_order)), style="scattered")
+            else:
+                mark = self.new_mark()
+        check = None
+        if rng.random() < check_p:
+            check = self.new_check("live" if self.phase == "check_storm" else None)
+        self.pending.append(self.apply(Slot(mark=mark, check=check)))
+
+
+class Bench:
+    """Drives one slot per cycle and checks each status in the cycle after."""
+
+    def __init__(self, dut, traffic: Traffic) -> None:
+        self.dut = dut
+        self.traffic = traffic
+        self.schedule: deque[Slot] = deque()
+        self.cycle = 0
+        self.inflight: Slot | None = None
+        self.last_check = None
+        self.last_mark: set[tuple[int, int]] = set()
+        self.mark_cycle: dict[tuple[int, int], int] = {}
+        self.cover = Counter()
+        self.failures: list[str] = []
+
+    def drive(self, slot: Slot | None, clear: bool = False) -> None:
+        dut = self.dut
+        dut.i_clear.value = int(clear)
+        mark = slot.mark if slot is not None else None
+        check = slot.check if slot is not None else None
+
+        if mark is not None:
+            order, blocks = mark
+            rng = self.traffic.rng
+            positions = sorted(rng.sample(range(BATCH_MAX), len(blocks)))
+            field = [rng.randrange(1 << PAGE_W) for _ in range(BATCH_MAX)]
+            mask = 0
+            for position, block in zip(positions, blocks):
+                field[position] = block
+                mask |= 1 << position
+            packed = 0
+            for position in range(BATCH_MAX):
+                packed |= field[position] << (PAGE_W * position)
+            dut.i_mark_valid.value = 1
+            dut.i_mark_order.value = order
+            dut.i_mark_mask.value = mask
+            dut.i_mark_block.value = packed
+        else:
+            dut.i_mark_valid.value = 0
+            dut.i_mark_mask.value = 0
+
+        if check is not None:
+            order, page = check
+            dut.i_check_valid.value = 1
+            dut.i_check_order.value = order
+            dut.i_check_page.value = page
+        else:
+            dut.i_check_valid.value = 0
+
+        self.record(mark, check, slot)
+
+    def record(self, mark, check, slot) -> None:
+        marked = set()
+        if mark is not None:
+            marked = {(mark[0], block) for block in mark[1]}
+            for entry in marked:
+                self.mark_cycle[entry] = self.cycle
+        if check is not None:
+            order, page = check
+            key = (order, page >> order)
+            if key in marked:
+                self.cover["same_cycle_mark_check"] += 1
+            if key in self.last_mark:
+                self.cover["check_after_mark"] += 1
+            if self.last_check == (self.cycle - 1, order, page, ST_OK) and slot.expect != ST_OK:
+                self.cover[f"double_free_order_{order}"] += 1
+            if self.last_check is not None:
+                last_cycle, last_order, last_page, last_expect = self.last_check
+                if (last_cycle == self.cycle - 1 and last_order == order and last_page != page
+                        and last_expect == ST_OK and slot.expect == ST_OK
+                        and (last_page >> order) >> 6 == (page >> order) >> 6):
+                    self.cover["same_word_frees_back_to_back"] += 1
+            if slot.expect == ST_OK and self.cycle - self.mark_cycle.get(key, -100) <= 8:
+                self.cover["fresh_mark_freed"] += 1
+            self.cover[f"status_{STATUS_NAMES[slot.expect]}"] += 1
+            self.last_check = (self.cycle, order, page, slot.expect)
+        self.last_mark = marked
+        self.inflight = slot if check is not None else None
+
+    async def step(self, generate: bool, clear: bool = False) -> None:
+        dut = self.dut
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        self.cycle += 1
+
+        if self.inflight is not None:
+            got = as_int(dut.o_check_status.value)
+            expect = self.inflight.expect
+            if got != expect:
+                order, page = self.inflight.check
+                self.failures.append(
+                    f"cycle {self.cycle}: check order {order} page {page}: "
+                    f"got {STATUS_NAMES.get(got, got)}, expected {STATUS_NAMES[expect]}"
+                )
+
+        busy = as_int(dut.o_busy.value)
+        if busy is None:
+            self.failures.append(f"cycle {self.cycle}: o_busy unknown")
+        if busy:
+            self.cover["busy_cycles"] += 1
+            if as_int(dut.u_table.mb_full.value):
+                self.cover["busy_mark_buffer"] += 1
+            if as_int(dut.u_table.ram_busy.value):
+                self.cover["busy_write_buffer"] += 1
+        if generate and not busy:
+            while len(self.schedule) <= ISSUE_LAG:
+                self.schedule.append(self.traffic.next_slot())
+        slot = self.schedule.popleft() if self.schedule else None
+
+        await FallingEdge(dut.i_clk)
+        self.drive(slot, clear)
+
+    async def run(self, cycles: int) -> None:
+        for _ in range(cycles):
+            await self.step(generate=True)
+
+    async def drain(self) -> None:
+        while self.schedule:
+            await self.step(generate=False)
+
+    async def wait_until(self, signal: str, value: int, limit: int) -> int:
+        for waited in range(limit):
+            await self.step(generate=False)
+            if as_int(getattr(self.dut, signal).value) == value:
+                return waited
+        self.failures.append(f"cycle {self.cycle}: {signal} not {value} within {limit} cycles")
+        return limit
+
+    async def clear(self) -> None:
+        await self.drain()
+        # The clear follows the last slot directly, so the last check's write
+        # back falls into the clear cycle
+        await self.step(generate=False, clear=True)
+        self.traffic.clear()
+        await self.wait_until("o_busy", 0, 4 * self.traffic.num_pages)
+
+    async def sweep(self) -> None:
+        """Free every live block, then expect every freed page to be gone."""
+        traffic = self.traffic
+        traffic.random_fill = False
+        freed = []
+        for order, block in list(traffic.live):
+            traffic.pending.append(traffic.apply(Slot(check=(order, block << order))))
+            freed.append((order, block << order))
+        for check in freed[:64]:
+            traffic.pending.append(traffic.apply(Slot(check=check)))
+        while traffic.pending:
+            await self.step(generate=True)
+        await self.drain()
+
+
+@cocotb.test()
+async def order_table_random(dut):
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    max_order = int(os.environ["TB_MAX_ORDER"])
+    cycles = int(os.environ.get("TB_CYCLES", "16000"))
+    seed = int(os.environ.get("TB_SEED", "1"))
+    dut._log.info(f"NUM_PAGES {num_pages} MAX_ORDER {max_order} seed {seed} cycles {cycles}")
+
+    traffic = Traffic(random.Random(seed), num_pages, max_order)
+    bench = Bench(dut, traffic)
+
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    dut.i_rst_n.value = 0
+    bench.drive(None)
+    for _ in range(5):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    # The RAMs hold no reset value, so the table is cleared first
+    await bench.step(generate=False, clear=True)
+    await bench.wait_until("o_busy", 0, 4 * num_pages)
+
+    await bench.run(cycles // 2)
+    await bench.clear()
+    await bench.run(cycles - cycles // 2)
+    await bench.drain()
+    idle_wait = await bench.wait_until("o_idle", 1, 400)
+    dut._log.info(f"idle {idle_wait} cycles after the last slot")
+    await bench.sweep()
+    await bench.wait_until("o_idle", 1, 400)
+
+    for name in sorted(bench.cover):
+        dut._log.info(f"cover {name}: {bench.cover[name]}")
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+    assert not traffic.live, "sweep left live blocks in the model"
+
+    wanted = ["same_cycle_mark_check", "check_after_mark", "same_word_frees_back_to_back", "fresh_mark_freed", "status_OK",
+              "status_WRONG_ORDER", "status_NOT_ALLOCATED", "busy_mark_buffer",
+              "busy_write_buffer"]
+    wanted += [f"double_free_order_{order}" for order in range(max_order)]
+    missing = [name for name in wanted if bench.cover[name] == 0]
+    assert not missing, f"cover points never hit: {missing}"
+
+
+@cocotb.test()
+async def order_table_free_burst(dut):
+    """Back-to-back passed frees of one order, each in its own word of one bank,
+    while the marks are already in the RAM. Every free writes its word back and
+    the port never drains, so the write buffer fills at the highest rate."""
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    max_order = int(os.environ["TB_MAX_ORDER"])
+    order = 1
+    traffic = Traffic(random.Random(2), num_pages, max_order)
+    traffic.random_fill = False
+    bench = Bench(dut, traffic)
+
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    dut.i_rst_n.value = 0
+    bench.drive(None)
+    for _ in range(5):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await bench.step(generate=False, clear=True)
+    await bench.wait_until("o_busy", 0, 4 * num_pages)
+
+    # Even words only, which keeps a banked table on one bank
+    words = (num_pages >> order) // 64
+    blocks = [64 * word for word in range(0, words, 2)][:BATCH_MAX]
+    for _ in range(2):
+        traffic.pending.append(traffic.apply(Slot(mark=(order, blocks))))
+        while traffic.pending:
+            await bench.step(generate=True)
+        await bench.drain()
+        await bench.wait_until("o_idle", 1, 400)
+        for block in blocks:
+            traffic.pending.append(traffic.apply(Slot(check=(order, block << order))))
+        while traffic.pending:
+            await bench.step(generate=True)
+        await bench.drain()
+        await bench.wait_until("o_idle", 1, 400)
+
+    for name in sorted(bench.cover):
+        dut._log.info(f"cover {name}: {bench.cover[name]}")
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+    assert bench.cover["status_OK"] == 2 * len(blocks)
+    assert bench.cover["busy_write_buffer"] > 0, "the write buffer never raised o_busy"
+
+
+# Builds
+ROOT = Path(__file__).resolve().parents[3]
+BUILDS = {
+    "p4096_o4": {"NUM_PAGES": 4096, "MAX_ORDER": 4},
+    "p16384_o10": {"NUM_PAGES": 16384, "MAX_ORDER": 10},
+}
+SOURCES = [
+    "rtl/tkv_pkg.sv",
+    "rtl/models/fakeram7_128x64.sv",
+    "rtl/models/fakeram_256x64.sv",
+    "rtl/models/fakeregfile_64x64.sv",
+    "rtl/tkv_ram.sv",
+    "rtl/tkv_bank_ram.sv",
+    "rtl/tkv_mark_buffer.sv",
+    "rtl/tkv_order_table.sv",
+    "dv/unit/order_table/tb_order_table.sv",
+]
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_order_table(build):
+    from cocotb_tools import runner as cocotb_runner
+
+    # The machine is shared, so the C++ build runs on two jobs
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    params = BUILDS[build]
+    build_dir = Path(os.environ.get("TKV_UNIT_BUILD", ROOT / "build" / "order_table")) / build
+    sim = cocotb_runner.get_runner("verilator")
+    sim.build(
+        sources=[ROOT / source for source in SOURCES],
+        hdl_toplevel="tb_order_table",
+        parameters=params,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    sim.test(
+        test_module="test_order_table",
+        hdl_toplevel="tb_order_table",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        extra_env={
+            "TB_NUM_PAGES": str(params["NUM_PAGES"]),
+            "TB_MAX_ORDER": str(params["MAX_ORDER"]),
+        },
+    )

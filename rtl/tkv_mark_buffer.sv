@@ -1,0 +1,263 @@
+// Mark buffer of the order table
+//
+// Marks of recent allocations wait here until their bits reach the table RAMs.
+// Every check looks up all entries and the mark of its own cycle, so it sees
+// marks that are not written yet, and a passed check takes its block out of
+// the entry. The head entry drains one table word at a time in two steps: we
+// pick the word of its lowest remaining block, then merge every block of the
+// entry in that word into one read-modify-write.
+module tkv_mark_buffer
+  import tkv_pkg::*;
+#(
+    parameter  int unsigned NUM_PAGES   = 1 << 20,
+    parameter  int unsigned MAX_ORDER   = 10,
+    parameter  int unsigned DEPTH       = 8,
+    parameter  int unsigned MARGIN      = 5,
+    localparam int unsigned PAGE_BITS   = $clog2(NUM_PAGES),
+    localparam int unsigned WORD_ADDR_W = PAGE_BITS - TKV_WORD_BITS_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    // Upper block and page bits are zero below NUM_PAGES and are not stored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mark_t  i_mark,
+    input check_t i_check,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [MAX_ORDER-1:0] o_hit,
+
+    output logic                     o_drain_valid,
+    output order_t                   o_drain_order,
+    output logic   [WORD_ADDR_W-1:0] o_drain_word,
+    output word_t                    o_drain_bits,
+    input  logic                     i_drain_grant,
+
+    output logic o_full,
+    output logic o_empty
+);
+
+  localparam int unsigned SLOTS = TKV_BATCH_MAX;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+
+  typedef logic [PAGE_BITS-1:0] index_t;
+  typedef logic [SLOTS-1:0] slots_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [FILL_W-1:0] fill_t;
+
+  function automatic ptr_t ptr_next(ptr_t ptr);
+    return (ptr == ptr_t'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic slot_t lowest_slot(slots_t bits);
+    slot_t slot;
+    slot = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        slot = slot_t'(i);
+      end
+    end
+    return slot;
+  endfunction
+
+  // Entries
+  slots_t     [    DEPTH-1:0]            mask_r;
+  slots_t     [    DEPTH-1:0]            mask_nxt;
+  order_t     [    DEPTH-1:0]            order_r;
+  order_t     [    DEPTH-1:0]            order_nxt;
+  index_t     [    DEPTH-1:0][SLOTS-1:0] block_r;
+  index_t     [    DEPTH-1:0][SLOTS-1:0] block_nxt;
+  ptr_t                                  head_r;
+  ptr_t                                  head_nxt;
+  ptr_t                                  tail_r;
+  ptr_t                                  tail_nxt;
+  fill_t                                 fill_r;
+  fill_t                                 fill_nxt;
+  logic                                  full_r;
+
+  // Drain pick
+  logic                                  pick_valid_r;
+  logic                                  pick_valid_nxt;
+  word_addr_t                            pick_word_r;
+  word_addr_t                            pick_word_nxt;
+
+  // Check lookup
+  // Alignment is left to the caller, which drops every order that the check
+  // page is not aligned to.
+  index_t                                check_page;
+  index_t     [MAX_ORDER-1:0]            check_block;
+  index_t     [    SLOTS-1:0]            mark_block;
+  slots_t     [    DEPTH-1:0]            entry_match;
+  slots_t     [    DEPTH-1:0]            entry_clear;
+  slots_t                                mark_match;
+  slots_t                                mark_clear;
+
+  assign check_page = i_check.page[PAGE_BITS-1:0];
+
+  always_comb begin
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      check_block[m] = check_page >> m;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      mark_block[i] = i_mark.block[i][PAGE_BITS-1:0];
+    end
+  end
+
+  always_comb begin
+    o_hit = '0;
+
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        entry_match[e][i] = i_check.valid && mask_r[e][i]
+            && (block_r[e][i] == check_block[order_r[e]]);
+      end
+      entry_clear[e] = (order_r[e] == i_check.order) ? entry_match[e] : '0;
+      for (int m = 0; m < MAX_ORDER; m++) begin
+        if ((order_r[e] == order_t'(m)) && (|entry_match[e])) begin
+          o_hit[m] = 1'b1;
+        end
+      end
+    end
+
+    // The mark of this cycle is older than the check
+    for (int i = 0; i < SLOTS; i++) begin
+      mark_match[i] = i_check.valid && i_mark.valid && i_mark.mask[i]
+          && (mark_block[i] == check_block[i_mark.order]);
+    end
+    mark_clear = (i_mark.order == i_check.order) ? mark_match : '0;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      if ((i_mark.order == order_t'(m)) && (|mark_match)) begin
+        o_hit[m] = 1'b1;
+      end
+    end
+  end
+
+  // Merge stage of the drain
+  slots_t             head_mask;
+  index_t [SLOTS-1:0] head_block;
+  slot_t              pick_slot;
+  slots_t             same_word;
+  slots_t             drained;
+
+  assign head_mask  = mask_r[head_r];
+  assign head_block = block_r[head_r];
+  assign pick_slot  = lowest_slot(head_mask);
+
+  always_comb begin
+    o_drain_bits = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      same_word[i] = head_mask[i] && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == pick_word_r);
+      if (same_word[i]) begin
+        o_drain_bits[head_block[i][TKV_WORD_BITS_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_drain_valid = pick_valid_r && (|same_word);
+  assign o_drain_order = order_r[head_r];
+  assign o_drain_word  = pick_word_r;
+  assign drained       = (o_drain_valid && i_drain_grant) ? same_word : '0;
+
+  // Entry updates
+  logic push;
+  logic pop;
+
+  always_comb begin
+    mask_nxt  = mask_r;
+    order_nxt = order_r;
+    block_nxt = block_r;
+
+    for (int e = 0; e < DEPTH; e++) begin
+      mask_nxt[e] = mask_r[e] & ~entry_clear[e];
+    end
+    mask_nxt[head_r] = mask_nxt[head_r] & ~drained;
+
+    // A mark emptied by the check of its own cycle still takes an entry, which
+    // keeps the lookup off the fill count. The empty entry leaves at the head.
+    push = i_mark.valid && (|i_mark.mask);
+    if (push) begin
+      mask_nxt[tail_r]  = i_mark.mask & ~mark_clear;
+      order_nxt[tail_r] = i_mark.order;
+      block_nxt[tail_r] = mark_block;
+    end
+
+    pop = (fill_r != '0) && (mask_nxt[head_r] == '0);
+
+    head_nxt = pop ? ptr_next(head_r) : head_r;
+    tail_nxt = push ? ptr_next(tail_r) : tail_r;
+    fill_nxt = fill_r + fill_t'(push) - fill_t'(pop);
+
+    // Pick the next word once the previous one is written or gone
+    if (pick_valid_r) begin
+      pick_valid_nxt = o_drain_valid && !i_drain_grant && !pop;
+      pick_word_nxt  = pick_word_r;
+    end else begin
+      pick_valid_nxt = (fill_r != '0) && (head_mask != '0) && !pop;
+      pick_word_nxt  = head_block[pick_slot][PAGE_BITS-1:TKV_WORD_BITS_W];
+    end
+
+    if (i_clear) begin
+      mask_nxt       = '0;
+      head_nxt       = '0;
+      tail_nxt       = '0;
+      fill_nxt       = '0;
+      pick_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r       <= '0;
+      head_r       <= '0;
+      tail_r       <= '0;
+      fill_r       <= '0;
+      full_r       <= 1'b0;
+      pick_valid_r <= 1'b0;
+    end else begin
+      mask_r       <= mask_nxt;
+      head_r       <= head_nxt;
+      tail_r       <= tail_nxt;
+      fill_r       <= fill_nxt;
+      full_r       <= fill_nxt > fill_t'(DEPTH - MARGIN);
+      pick_valid_r <= pick_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    order_r     <= order_nxt;
+    block_r     <= block_nxt;
+    pick_word_r <= pick_word_nxt;
+  end
+
+  assign o_full  = full_r;
+  assign o_empty = (fill_r == '0);
+
+`ifndef SYNTHESIS
+  if (MARGIN >= DEPTH) begin : g_bad_margin
+    $error("MARGIN must be below DEPTH");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (fill_r < fill_t'(DEPTH)))
+  else $error("mark buffer overflow");
+
+  a_empty_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_r == '0) |-> (mask_r == '0))
+  else $error("mark bits outside the valid entries");
+
+  a_drain_not_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & entry_clear[head_r]) == '0)
+  else $error("a drained block was also taken by a check");
+
+  a_mark_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mark.valid |-> (32'(i_mark.order) < MAX_ORDER))
+  else $error("mark order out of range");
+`endif
+
+endmodule
