@@ -1,0 +1,185 @@
+// Response slot ring of one stream
+//
+// A slot is taken at acceptance, filled once by whichever unit answers the
+// request, and leaves on the response channel when it is the oldest slot and
+// filled. Slots are used in ring order, so responses leave in acceptance order
+// while the engine may fill them in any order.
+module tkv_rsp_slots
+  import tkv_pkg::*;
+#(
+    parameter int unsigned TAG_W = 8,
+    parameter int unsigned RSP_SLOTS = 2,
+    parameter int unsigned WRITERS = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation at acceptance
+    input  logic              i_alloc,
+    input  logic  [TAG_W-1:0] i_alloc_tag,
+    output slot_t             o_alloc_slot,
+    output logic              o_free_next,
+
+    // Slot writes, already filtered to this stream
+    input rsp_wr_t [WRITERS-1:0] i_wr,
+
+    // Response channel
+    output logic                                        o_rsp_valid,
+    input  logic                                        i_rsp_ready,
+    output logic    [        TAG_W-1:0]                 o_rsp_tag,
+    output status_e                                     o_rsp_status,
+    output count_t                                      o_rsp_count,
+    output logic    [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] o_rsp_page,
+
+    output logic o_pending
+);
+
+  localparam int unsigned INDEX_W = (RSP_SLOTS > 1) ? $clog2(RSP_SLOTS) : 1;
+  localparam logic [INDEX_W-1:0] LAST_SLOT = INDEX_W'(RSP_SLOTS - 1);
+
+  typedef logic [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] pages_t;
+
+  // Ring state
+  logic    [  INDEX_W-1:0]              head_r;
+  logic    [  INDEX_W-1:0]              head_nxt;
+  logic    [  INDEX_W-1:0]              tail_r;
+  logic    [  INDEX_W-1:0]              tail_nxt;
+  logic    [RSP_SLOTS-1:0]              used_r;
+  logic    [RSP_SLOTS-1:0]              used_nxt;
+  logic    [RSP_SLOTS-1:0]              filled_r;
+  logic    [RSP_SLOTS-1:0]              filled_nxt;
+
+  // Slot payload, not reset
+  logic    [RSP_SLOTS-1:0][  TAG_W-1:0] tag_r;
+  status_e [RSP_SLOTS-1:0]              status_r;
+  count_t  [RSP_SLOTS-1:0]              count_r;
+  pages_t  [RSP_SLOTS-1:0]              page_r;
+
+  logic                                 release_head;
+  logic    [RSP_SLOTS-1:0][WRITERS-1:0] write_hit;
+  rsp_wr_t [RSP_SLOTS-1:0]              write_data;
+  logic    [RSP_SLOTS-1:0]              write_en;
+
+  function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
+    return (index == LAST_SLOT) ? '0 : index + INDEX_W'(1);
+  endfunction
+
+  // Pages at and beyond the count read as zero, whatever the writer sent
+  function automatic pages_t clean_pages(input pages_t pages, input count_t count);
+    pages_t cleaned;
+    for (int e = 0; e < TKV_BATCH_MAX; e++) begin
+      cleaned[e] = (count_t'(e) < count) ? pages[e] : '0;
+    end
+    return cleaned;
+  endfunction
+
+  assign release_head = o_rsp_valid && i_rsp_ready;
+
+  // Slot writes
+  always_comb begin
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      write_data[j] = '0;
+      for (int w = 0; w < WRITERS; w++) begin
+        write_hit[j][w] = i_wr[w].valid && (i_wr[w].slot == slot_t'(j));
+        if (write_hit[j][w]) write_data[j] = i_wr[w];
+      end
+      write_en[j] = |write_hit[j];
+    end
+  end
+
+  // Ring update: release, then allocation, then writes
+  always_comb begin
+    head_nxt   = head_r;
+    tail_nxt   = tail_r;
+    used_nxt   = used_r;
+    filled_nxt = filled_r;
+
+    if (release_head) begin
+      used_nxt[head_r]   = 1'b0;
+      filled_nxt[head_r] = 1'b0;
+      head_nxt           = next_index(head_r);
+    end
+
+    if (i_alloc) begin
+      used_nxt[tail_r] = 1'b1;
+      tail_nxt         = next_index(tail_r);
+    end
+
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      if (write_en[j]) filled_nxt[j] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r   <= '0;
+      tail_r   <= '0;
+      used_r   <= '0;
+      filled_r <= '0;
+    end else begin
+      head_r   <= head_nxt;
+      tail_r   <= tail_nxt;
+      used_r   <= used_nxt;
+      filled_r <= filled_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) tag_r[tail_r] <= i_alloc_tag;
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      if (write_en[j]) begin
+        status_r[j] <= write_data[j].status;
+        count_r[j]  <= write_data[j].count;
+        page_r[j]   <= clean_pages(write_data[j].page, write_data[j].count);
+      end
+    end
+  end
+
+  // The tail slot is free unless the ring is full, and a full ring frees its
+  // head, which is the tail, when the head response is taken.
+  assign o_alloc_slot = slot_t'(tail_r);
+  assign o_free_next  = !used_r[tail_r] || release_head;
+  assign o_pending    = |(used_r & ~filled_r);
+
+  assign o_rsp_valid  = used_r[head_r] && filled_r[head_r];
+  assign o_rsp_tag    = tag_r[head_r];
+  assign o_rsp_status = status_r[head_r];
+  assign o_rsp_count  = count_r[head_r];
+  assign o_rsp_page   = page_r[head_r];
+
+`ifndef SYNTHESIS
+  for (genvar j = 0; j < RSP_SLOTS; j++) begin : g_check
+    a_one_writer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_hit[j]));
+
+    a_write_live_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     write_en[j] |-> (used_r[j] || (i_alloc && (tail_r == INDEX_W'(j)))) &&
+                                     !filled_r[j]);
+  end
+
+  if (RSP_SLOTS < (1 << TKV_SLOT_W)) begin : g_check_range
+    for (genvar w = 0; w < WRITERS; w++) begin : g_writer
+      a_write_slot_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_wr[w].valid |-> i_wr[w].slot < slot_t'(RSP_SLOTS));
+    end
+  end
+
+  a_alloc_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !used_r[tail_r]);
+
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp_tag
+  ) && $stable(
+      o_rsp_status
+  ) && $stable(
+      o_rsp_count
+  ) && $stable(
+      o_rsp_page
+  ));
+`endif
+
+endmodule
