@@ -293,4 +293,25 @@ module tkv_top
       .o_reinit    (init_start)
   );
 
+  // Build parameter ranges
+  if (NUM_PAGES < (1 << 12) || NUM_PAGES > (1 << TKV_PAGE_W) || (NUM_PAGES & (NUM_PAGES - 1)) != 0)
+  begin : g_bad_pages
+    $error("NUM_PAGES must be a power of two from 2^12 to 2^20");
+  end
+  if (MAX_ORDER < 4 || MAX_ORDER > TKV_ORDERS_MAX) begin : g_bad_orders
+    $error("MAX_ORDER must be 4 to 10");
+  end
+  if (NUM_STREAMS < 1 || NUM_STREAMS > TKV_STREAMS_MAX) begin : g_bad_streams
+    $error("NUM_STREAMS must be 1 to 8");
+  end
+  if (TAG_W < 1 || TAG_W > TKV_TAG_W_MAX) begin : g_bad_tag
+    $error("TAG_W must be 1 to 16");
+  end
+  if (RSP_SLOTS < 1 || RSP_SLOTS > (1 << TKV_SLOT_W)) begin : g_bad_slots
+    $error("RSP_SLOTS must be 1 to 4");
+  end
+  if (NUM_RSV < 1 || NUM_RSV > TKV_NUM_RSV_MAX) begin : g_bad_rsv
+    $error("NUM_RSV must be 1 to 8");
+  end
+
 endmodule

@@ -1,0 +1,21 @@
+// Synthesizable sources of Tilefish-KVPA, relative to this file (read with -F)
+tkv_pkg.sv
+tkv_ram.sv
+tkv_bank_ram.sv
+tkv_fifo.sv
+tkv_rr_arb.sv
+tkv_free_queue.sv
+tkv_free_levels.sv
+tkv_refill_walker.sv
+tkv_free_map.sv
+tkv_mark_buffer.sv
+tkv_order_table.sv
+tkv_rsp_slots.sv
+tkv_frontend.sv
+tkv_split_plan.sv
+tkv_issue.sv
+tkv_split_engine.sv
+tkv_coalesce.sv
+tkv_init.sv
+tkv_regs.sv
+tkv_top.sv
