@@ -1,0 +1,717 @@
+"""Top-level cocotb environment of the page allocator."""
+
+from __future__ import annotations
+
+import os
+import random
+from collections import deque
+from dataclasses import dataclass, field
+from typing import Callable, Optional
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge
+
+from overlap import format_overlap, overlap_shares
+from tkv_config import Build, current
+from tkv_model import BuddyModel, Op, Status
+
+# Field widths at the ports
+OP_W = 2
+ORDER_W = 4
+COUNT_W = 5
+REQ_PAGE_W = 32
+STATUS_W = 3
+RSP_PAGE_W = 20
+BATCH_MAX = 16
+
+# Register map
+ADDR_ID = 0x000
+ADDR_PARAMS = 0x004
+ADDR_STATUS = 0x008
+ADDR_FREE = 0x100
+ID_VALUE = 0x544B5641
+STATUS_INIT_BUSY = 1 << 0
+STATUS_IDLE = 1 << 1
+
+CLOCK_PERIOD_NS = 2
+
+# A stream with work outstanding that sees no acceptance or response for
+# this long is taken as hung.
+HANG_CYCLES = 4000
+
+
+class TestbenchError(AssertionError):
+    pass
+
+
+def mask(width: int) -> int:
+    return (1 << width) - 1
+
+
+@dataclass
+class Request:
+    op: int
+    order: int = 0
+    count: int = 0
+    page: int = 0
+    # Idle cycles before the request is presented, None for the driver's own random gap
+    gap: Optional[int] = None
+    tag: int = 0
+
+    def describe(self) -> str:
+        name = Op(self.op).name if self.op in Op._value2member_map_ else str(self.op)
+        text = f"{name} order {self.order}"
+        if self.op == Op.BATCH:
+            text += f" count {self.count}"
+        if self.op == Op.FREE:
+            text += f" page {self.page}"
+        return text + f" tag {self.tag}"
+
+
+@dataclass
+class Ticket:
+    """One request from presentation to its checked response."""
+
+    stream: int
+    request: Request
+    accept_cycle: Optional[int] = None
+    sequence: Optional[int] = None
+    expected_status: Optional[Status] = None
+    expected_pages: list[int] = field(default_factory=list)
+    response_cycle: Optional[int] = None
+    taken_cycle: Optional[int] = None
+    status: Optional[int] = None
+    pages: list[int] = field(default_factory=list)
+
+    @property
+    def done(self) -> bool:
+        return self.taken_cycle is not None
+
+    # Cycles in which an older response on the stream was valid and not taken
+    blocked: int = 0
+
+    @property
+    def latency(self) -> int:
+        # A response cannot show while an older one on its stream is held, so
+        # the older response's backpressure is left out.
+        return self.response_cycle - self.accept_cycle - self.blocked
+
+    def kind(self) -> str:
+        op = self.request.op
+        if self.expected_status == Status.OK:
+            return {Op.ALLOC: "alloc", Op.BATCH: "batch", Op.FREE: "free"}[Op(op)]
+        if self.expected_status == Status.NO_SPACE:
+            return "no space"
+        return "rejected"
+
+
+class StreamDriver:
+    """Presents one stream's requests and holds each until it is accepted."""
+
+    def __init__(self, stream: int, rng: random.Random, tag_w: int):
+        self.stream = stream
+        self.rng = rng
+        self.tag_w = tag_w
+        self.queue: deque[Ticket] = deque()
+        self.current: Optional[Ticket] = None
+        self.wait = 0
+        self.next_tag = 0
+        self.gap_range = (0, 0)
+        # Called for a new request when the queue runs dry
+        self.source: Optional[Callable[[int], Optional[Request]]] = None
+
+    def submit(self, request: Request) -> Ticket:
+        request.tag = self.next_tag
+        self.next_tag = (self.next_tag + 1) & mask(self.tag_w)
+        ticket = Ticket(self.stream, request)
+        self.queue.append(ticket)
+        return ticket
+
+    def clear(self) -> None:
+        self.queue.clear()
+        self.current = None
+        self.wait = 0
+        self.source = None
+
+    @property
+    def busy(self) -> bool:
+        return self.current is not None or bool(self.queue) or self.source is not None
+
+    def present(self) -> Optional[Ticket]:
+        """Ticket presented in this cycle, or None while idle."""
+        if self.current is not None:
+            return self.current
+        if not self.queue and self.source is not None:
+            request = self.source(self.stream)
+            if request is not None:
+                self.submit(request)
+        if not self.queue:
+            return None
+        head = self.queue[0]
+        if self.wait == 0:
+            gap = head.request.gap
+            self.wait = (self.rng.randint(*self.gap_range) if gap is None else gap) + 1
+        self.wait -= 1
+        if self.wait > 0:
+            return None
+        self.current = self.queue.popleft()
+        return self.current
+
+    def accepted(self) -> None:
+        self.current = None
+
+
+class StreamMonitor:
+    """Drives one stream's response ready and records what it sees."""
+
+    def __init__(self, stream: int, rng: random.Random):
+        self.stream = stream
+        self.rng = rng
+        self.ready_probability = 1.0
+        self.ready = 1
+        # Response seen valid and not yet taken, with its first valid cycle
+        self.held: Optional[tuple] = None
+        self.held_cycle = 0
+
+    def choose_ready(self) -> int:
+        self.ready = 1 if self.rng.random() < self.ready_probability else 0
+        return self.ready
+
+    def clear(self) -> None:
+        self.held = None
+
+
+class Scoreboard:
+    """Runs the model in acceptance order and checks every response."""
+
+    def __init__(self, env: "Env"):
+        self.env = env
+        self.build = env.build
+        self.model = self.new_model()
+        self.sequence = 0
+        self.expected: list[deque[Ticket]] = [deque() for _ in range(self.build.num_streams)]
+        self.history: list[Ticket] = []
+        self.last_response = [(-1, -1)] * self.build.num_streams
+        self.applied = 0
+        # TKV_TRACE=1 logs every acceptance and response
+        self.trace = os.environ.get("TKV_TRACE") == "1"
+
+    def new_model(self) -> BuddyModel:
+        return BuddyModel(self.build.num_pages, self.build.max_order, reserved=self.build.reserved)
+
+    def reset(self) -> None:
+        self.model = self.new_model()
+        self.last_response = [(-1, -1)] * self.build.num_streams
+        for queue in self.expected:
+            queue.clear()
+
+    def outstanding(self) -> int:
+        return sum(len(queue) for queue in self.expected)
+
+    def on_accept(self, cycle: int, ticket: Ticket) -> None:
+        request = ticket.request
+        status, pages = self.model.apply(request.op, request.order, request.count, request.page)
+        try:
+            self.model.check_invariants()
+        except AssertionError as error:
+            raise TestbenchError(f"model invariant broken after {request.describe()} at cycle {cycle}: {error}")
+        ticket.accept_cycle = cycle
+        ticket.sequence = self.sequence
+        ticket.expected_status = Status(status)
+        ticket.expected_pages = list(pages)
+        if self.trace:
+            self.env.dut._log.info(
+                "accept cycle %d stream %d: %s -> %s %s", cycle, ticket.stream, request.describe(), ticket.expected_status.name, ticket.expected_pages
+            )
+        self.sequence += 1
+        self.applied += 1
+        self.expected[ticket.stream].append(ticket)
+        self.history.append(ticket)
+
+    def on_response(self, stream: int, first_cycle: int, cycle: int, tag: int, status: int, count: int, pages: list[int]) -> Ticket:
+        queue = self.expected[stream]
+        if not queue:
+            raise TestbenchError(
+                f"stream {stream} returned a response at cycle {cycle} (tag {tag}, status {status}) with no request outstanding"
+            )
+        ticket = queue.popleft()
+        previous_valid, previous_taken = self.last_response[stream]
+        ticket.blocked = max(0, previous_taken - max(ticket.accept_cycle, previous_valid))
+        self.last_response[stream] = (first_cycle, cycle)
+        if self.trace:
+            self.env.dut._log.info(
+                "response cycle %d stream %d: tag %d status %d count %d pages %s", first_cycle, stream, tag, status, count, pages[:count]
+            )
+        ticket.response_cycle = first_cycle
+        ticket.taken_cycle = cycle
+        ticket.status = status
+        ticket.pages = pages[:count]
+
+        expected_count = len(ticket.expected_pages)
+        problems = []
+        if tag != ticket.request.tag:
+            problems.append(f"tag {tag} against {ticket.request.tag}")
+        if status != ticket.expected_status:
+            name = Status(status).name if status in Status._value2member_map_ else str(status)
+            problems.append(f"status {name} against {ticket.expected_status.name}")
+        if count != expected_count:
+            problems.append(f"count {count} against {expected_count}")
+        seen = pages[:expected_count]
+        if seen != ticket.expected_pages:
+            problems.append(f"pages {seen} against {ticket.expected_pages}")
+        if any(pages[expected_count:]):
+            problems.append(f"entries from {expected_count} on are not zero: {pages[expected_count:]}")
+        if problems:
+            raise TestbenchError(
+                f"stream {stream} response at cycle {first_cycle} for {ticket.request.describe()} accepted at cycle "
+                f"{ticket.accept_cycle} (request {ticket.sequence} since reset): " + ", ".join(problems)
+            )
+        return ticket
+
+
+class ApbDriver:
+    """APB4 master on the register port."""
+
+    def __init__(self, env: "Env"):
+        self.env = env
+        self.dut = env.dut
+        self.lock = Lock()
+        self.dut.i_psel.value = 0
+        self.dut.i_penable.value = 0
+        self.dut.i_pwrite.value = 0
+        self.dut.i_paddr.value = 0
+        self.dut.i_pwdata.value = 0
+        self.dut.i_pstrb.value = 0
+        self.dut.i_pprot.value = 0
+
+    async def access(self, address: int, write: bool, data: int = 0, strobe: int = 0xF) -> tuple[int, int]:
+        dut = self.dut
+        async with self.lock:
+            await FallingEdge(dut.i_clk)
+            dut.i_psel.value = 1
+            dut.i_penable.value = 0
+            dut.i_pwrite.value = int(write)
+            dut.i_paddr.value = address
+            dut.i_pwdata.value = data
+            dut.i_pstrb.value = strobe if write else 0
+            await FallingEdge(dut.i_clk)
+            dut.i_penable.value = 1
+            await ReadOnly()
+            # Every access must complete in its first access cycle
+            if int(dut.o_pready.value) != 1:
+                raise TestbenchError(f"APB {'write' if write else 'read'} of 0x{address:03x} saw o_pready low in its access cycle")
+            value = int(dut.o_prdata.value)
+            error = int(dut.o_pslverr.value)
+            await FallingEdge(dut.i_clk)
+            dut.i_psel.value = 0
+            dut.i_penable.value = 0
+            dut.i_pwrite.value = 0
+            return value, error
+
+    async def read(self, address: int) -> int:
+        value, error = await self.access(address, write=False)
+        if error:
+            raise TestbenchError(f"APB read of 0x{address:03x} returned PSLVERR")
+        return value
+
+    async def read_error(self, address: int) -> int:
+        _, error = await self.access(address, write=False)
+        return error
+
+    async def write_error(self, address: int, data: int) -> int:
+        _, error = await self.access(address, write=True, data=data)
+        return error
+
+
+class Env:
+    """Clock, reset, stream agents, scoreboard, watchdog and figures."""
+
+    def __init__(self, dut, seed: int, budget: int, name: str):
+        self.dut = dut
+        self.name = name
+        self.build: Build = current()
+        self.rng = random.Random(seed)
+        self.budget = budget
+        self.cycle = 0
+        self.error: Optional[BaseException] = None
+        self.in_reset = False
+        self.initializing = False
+        self.first_ready_cycle: Optional[int] = None
+        self.last_busy_cycle = -1
+        self.last_progress = 0
+        self.lifetimes: list[tuple[int, int]] = []
+        self.latency: dict[str, list[int]] = {}
+        self.init_cycles: list[int] = []
+        self.reset_cycles = 0
+        self.reset_seen = 0
+        self.reset_done = Event()
+        self.listeners: list[Callable[[Ticket], None]] = []
+
+        build = self.build
+        self.streams = build.num_streams
+        self.drivers = [StreamDriver(s, random.Random(self.rng.random()), build.tag_w) for s in range(self.streams)]
+        self.monitors = [StreamMonitor(s, random.Random(self.rng.random())) for s in range(self.streams)]
+        self.scoreboard = Scoreboard(self)
+        self.apb = ApbDriver(self)
+        self._driven = {}
+
+        # Reset is held from time zero, so no edge sees the random initial state out of reset
+        dut.i_rst_n.value = 0
+        dut.i_req_valid.value = 0
+        dut.i_req_tag.value = 0
+        dut.i_req_op.value = 0
+        dut.i_req_order.value = 0
+        dut.i_req_count.value = 0
+        dut.i_req_page.value = 0
+        dut.i_rsp_ready.value = 0
+
+    @property
+    def model(self) -> BuddyModel:
+        return self.scoreboard.model
+
+    # Bring-up
+
+    @classmethod
+    async def create(cls, dut, seed: int, budget: int, name: str = "") -> "Env":
+        """Budget counts the cycles of the test itself, and every reset adds
+        its own initialization allowance."""
+        env = cls(dut, seed, budget, name)
+        Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+        env._task = cocotb.start_soon(env._run())
+        await env.reset()
+        await env.check_params()
+        await env.check_free_counts()
+        return env
+
+    async def reset(self, cycles: int = 5) -> None:
+        """Synchronous reset, then wait for the pool to be built."""
+        # The cycle loop applies the reset at a falling edge, so no request
+        # can be accepted against a model that was already rebuilt.
+        self.reset_done.clear()
+        self.budget += self.init_budget()
+        self.reset_cycles = cycles
+        await self.reset_done.wait()
+        self.raise_error()
+        await self.wait_init()
+
+    def _apply_reset(self) -> None:
+        if not self.in_reset:
+            self.in_reset = True
+            self.reset_seen = 0
+            self.dut.i_rst_n.value = 0
+            for driver in self.drivers:
+                driver.clear()
+            for monitor in self.monitors:
+                monitor.clear()
+            self.scoreboard.reset()
+        self.reset_cycles -= 1
+
+    def _release_reset(self) -> None:
+        self.dut.i_rst_n.value = 1
+        self.in_reset = False
+        self.initializing = True
+        self.first_ready_cycle = None
+        self.reset_done.set()
+
+    def init_budget(self) -> int:
+        build = self.build
+        blocks = build.num_pages >> (build.max_order - 1)
+        return 4 * (build.num_pages // 64 + blocks) + 4000
+
+    async def wait_init(self) -> None:
+        start = self.cycle
+        while True:
+            status = await self.apb.read(ADDR_STATUS)
+            self.raise_error()
+            if not status & STATUS_INIT_BUSY:
+                break
+            self.last_busy_cycle = self.cycle
+            if self.cycle - start > self.init_budget():
+                self.fail(f"STATUS.INIT_BUSY still reads 1 after {self.cycle - start} cycles of initialization")
+            await self.cycles(32)
+        self.initializing = False
+        if self.first_ready_cycle is not None and self.first_ready_cycle <= self.last_busy_cycle:
+            self.fail(
+                f"o_req_ready rose at cycle {self.first_ready_cycle} while STATUS.INIT_BUSY read 1 at cycle {self.last_busy_cycle}"
+            )
+        self.init_cycles.append(self.cycle - start)
+        self.last_progress = self.cycle
+        blocks = len(self.model.initial_blocks)
+        self.dut._log.info(
+            "initialization finished within %d cycles, the specification gives about %d",
+            self.cycle - start,
+            self.build.num_pages // 64 + 2 * blocks,
+        )
+
+    async def check_params(self) -> None:
+        build = self.build
+        identity = await self.apb.read(ADDR_ID)
+        if identity != ID_VALUE:
+            self.fail(f"ID reads 0x{identity:08x}, expected 0x{ID_VALUE:08x}")
+        params = await self.apb.read(ADDR_PARAMS)
+        expected = (
+            (build.num_pages.bit_length() - 1)
+            | build.max_order << 8
+            | (build.num_streams - 1) << 12
+            | build.num_rsv << 16
+            | build.rsp_slots << 20
+        )
+        if params != expected:
+            self.fail(f"PARAMS reads 0x{params:08x}, expected 0x{expected:08x}")
+
+    # Per-cycle loop
+
+    def _write(self, name: str, value: int) -> None:
+        if self._driven.get(name) != value:
+            self._driven[name] = value
+            getattr(self.dut, name).value = value
+
+    async def _run(self) -> None:
+        try:
+            await self._loop()
+        except Exception as error:
+            if self.error is None:
+                self.error = error
+            self.dut._log.error("%s", error)
+
+    async def _loop(self) -> None:
+        dut = self.dut
+        build = self.build
+        tag_w = build.tag_w
+        falling = FallingEdge(dut.i_clk)
+        settle = ReadOnly()
+        while True:
+            await falling
+            self.cycle += 1
+            if self.cycle > self.budget:
+                raise TestbenchError(f"cycle budget of {self.budget} cycles used up")
+
+            # Reset sequencing
+            if self.reset_cycles > 0:
+                self._apply_reset()
+            elif self.in_reset:
+                self._release_reset()
+
+            # Drive requests and response ready
+            presented: list[Optional[Ticket]] = [None] * self.streams
+            valid = tag = op = order = count = page = ready = 0
+            if not self.in_reset:
+                for s, driver in enumerate(self.drivers):
+                    ticket = driver.present()
+                    presented[s] = ticket
+                    if ticket is not None:
+                        request = ticket.request
+                        valid |= 1 << s
+                        tag |= (request.tag & mask(tag_w)) << (tag_w * s)
+                        op |= (request.op & mask(OP_W)) << (OP_W * s)
+                        order |= (request.order & mask(ORDER_W)) << (ORDER_W * s)
+                        count |= (request.count & mask(COUNT_W)) << (COUNT_W * s)
+                        page |= (request.page & mask(REQ_PAGE_W)) << (REQ_PAGE_W * s)
+                    ready |= self.monitors[s].choose_ready() << s
+            self._write("i_req_valid", valid)
+            if valid:
+                self._write("i_req_tag", tag)
+                self._write("i_req_op", op)
+                self._write("i_req_order", order)
+                self._write("i_req_count", count)
+                self._write("i_req_page", page)
+            self._write("i_rsp_ready", ready)
+
+            await settle
+            req_ready = int(dut.o_req_ready.value)
+            rsp_valid = int(dut.o_rsp_valid.value)
+
+            # Outputs are registered, so they may still be high in the first reset cycle
+            if self.in_reset:
+                self.reset_seen += 1
+                if self.reset_seen > 1 and (req_ready or rsp_valid):
+                    raise TestbenchError(
+                        f"o_req_ready 0x{req_ready:x} or o_rsp_valid 0x{rsp_valid:x} high in reset at cycle {self.cycle}"
+                    )
+                continue
+            if self.initializing:
+                if req_ready and self.first_ready_cycle is None:
+                    self.first_ready_cycle = self.cycle
+                if rsp_valid:
+                    raise TestbenchError(f"o_rsp_valid 0x{rsp_valid:x} high during initialization at cycle {self.cycle}")
+
+            # Acceptances, at most one per cycle
+            accepted = valid & req_ready
+            if accepted & (accepted - 1):
+                raise TestbenchError(f"streams 0x{accepted:x} were all accepted at cycle {self.cycle}")
+            if accepted:
+                s = accepted.bit_length() - 1
+                self.scoreboard.on_accept(self.cycle, presented[s])
+                self.drivers[s].accepted()
+                self.last_progress = self.cycle
+
+            # Responses
+            if rsp_valid:
+                rsp_tag = int(dut.o_rsp_tag.value)
+                rsp_status = int(dut.o_rsp_status.value)
+                rsp_count = int(dut.o_rsp_count.value)
+                rsp_page = dut.o_rsp_page.value.to_unsigned()
+            for s, monitor in enumerate(self.monitors):
+                if not rsp_valid >> s & 1:
+                    if monitor.held is not None:
+                        raise TestbenchError(f"stream {s} dropped o_rsp_valid at cycle {self.cycle} before the response was taken")
+                    continue
+                fields = (
+                    rsp_tag >> (tag_w * s) & mask(tag_w),
+                    rsp_status >> (STATUS_W * s) & mask(STATUS_W),
+                    rsp_count >> (COUNT_W * s) & mask(COUNT_W),
+                    tuple(rsp_page >> (RSP_PAGE_W * (BATCH_MAX * s + e)) & mask(RSP_PAGE_W) for e in range(BATCH_MAX)),
+                )
+                if monitor.held is None:
+                    monitor.held = fields
+                    monitor.held_cycle = self.cycle
+                elif monitor.held != fields:
+                    raise TestbenchError(
+                        f"stream {s} changed its response payload at cycle {self.cycle} before it was taken: {monitor.held} to {fields}"
+                    )
+                if ready >> s & 1:
+                    ticket = self.scoreboard.on_response(s, monitor.held_cycle, self.cycle, fields[0], fields[1], fields[2], list(fields[3]))
+                    monitor.held = None
+                    self.last_progress = self.cycle
+                    self.lifetimes.append((ticket.accept_cycle, ticket.response_cycle))
+                    self.latency.setdefault(ticket.kind(), []).append(ticket.latency)
+                    for listener in self.listeners:
+                        listener(ticket)
+
+            # Cycle watchdog
+            waiting = self.scoreboard.outstanding() or any(d.current is not None for d in self.drivers)
+            if waiting and self.cycle - self.last_progress > HANG_CYCLES:
+                raise TestbenchError(self._hang_report())
+
+    def _hang_report(self) -> str:
+        lines = [f"no acceptance or response for {HANG_CYCLES} cycles (cycle {self.cycle})"]
+        for s, driver in enumerate(self.drivers):
+            if driver.current is not None:
+                lines.append(f"  stream {s} waits for acceptance of {driver.current.request.describe()}")
+            for ticket in self.scoreboard.expected[s]:
+                lines.append(
+                    f"  stream {s} waits for the response to {ticket.request.describe()} accepted at cycle {ticket.accept_cycle}"
+                )
+        return "\n".join(lines)
+
+    # Test-side helpers
+
+    def fail(self, message: str) -> None:
+        error = TestbenchError(message)
+        if self.error is None:
+            self.error = error
+        raise error
+
+    def raise_error(self) -> None:
+        if self.error is not None:
+            raise self.error
+        if self._task.done():
+            raise TestbenchError("the cycle loop stopped")
+
+    async def cycles(self, count: int) -> None:
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+            self.raise_error()
+
+    def send(self, request: Request, stream: int = 0) -> Ticket:
+        return self.drivers[stream].submit(request)
+
+    def busy(self) -> bool:
+        return any(d.busy for d in self.drivers) or self.scoreboard.outstanding() > 0
+
+    async def settle(self) -> None:
+        """Wait until every submitted request has been answered and taken."""
+        while self.busy():
+            await RisingEdge(self.dut.i_clk)
+            self.raise_error()
+        self.raise_error()
+
+    async def do(self, request: Request, stream: int = 0) -> Ticket:
+        ticket = self.send(request, stream)
+        await self.settle()
+        return ticket
+
+    def expect(self, ticket: Ticket, status: Status, pages: Optional[list[int]] = None) -> None:
+        """Check a directed result against the value the specification gives."""
+        if ticket.status != status or ticket.expected_status != status:
+            self.fail(
+                f"{ticket.request.describe()} returned {ticket.status} with model {ticket.expected_status}, the specification gives {status.name}"
+            )
+        if pages is not None and ticket.pages != pages:
+            self.fail(f"{ticket.request.describe()} returned pages {ticket.pages}, the specification gives {pages}")
+
+    def set_gaps(self, low: int, high: int) -> None:
+        for driver in self.drivers:
+            driver.gap_range = (low, high)
+
+    def set_backpressure(self, probabilities: list[float]) -> None:
+        for monitor, probability in zip(self.monitors, probabilities):
+            monitor.ready_probability = probability
+
+    async def wait_idle(self) -> None:
+        start = self.cycle
+        while not (await self.apb.read(ADDR_STATUS)) & STATUS_IDLE:
+            if self.cycle - start > HANG_CYCLES:
+                self.fail(f"STATUS.IDLE still reads 0 {HANG_CYCLES} cycles after the last response")
+
+    async def check_free_counts(self) -> None:
+        await self.settle()
+        await self.wait_idle()
+        for order in range(self.build.max_order):
+            seen = await self.apb.read(ADDR_FREE + 4 * order)
+            expected = self.model.free_count(order)
+            if seen != expected:
+                self.fail(f"FREE_{order} reads {seen}, the model has {expected} free blocks of order {order}")
+
+    async def free_all(self) -> None:
+        """Free every live block, then check the pool is back to its initial blocks."""
+        await self.settle()
+        live = sorted(self.model.live.items())
+        self.rng.shuffle(live)
+        for index, (page, order) in enumerate(live):
+            self.send(Request(Op.FREE, order=order, page=page), index % self.streams)
+        await self.settle()
+        if not self.model.is_initial():
+            self.fail("the pool did not return to its initial blocks after every block was freed")
+        await self.check_free_counts()
+
+    async def restart(self) -> None:
+        """Reset and rebuild the pool. On a drained pool of 2^20 pages this is
+        far cheaper than freeing every block with the model checked after each."""
+        await self.settle()
+        await self.reset()
+        await self.check_free_counts()
+
+    # Figures
+
+    def report(self) -> None:
+        log = self.dut._log
+        build = self.build
+        targets = {"alloc": 20, "batch": 20, "free": 2 * build.max_order + 8}
+        log.info("%s on build %s: %d requests over %d cycles", self.name, build.name, self.scoreboard.applied, self.cycle)
+        for kind in sorted(self.latency):
+            values = self.latency[kind]
+            target = targets.get(kind)
+            note = f", target {target}" if target is not None else ""
+            log.info(
+                "latency %-9s %6d responses, mean %5.1f, max %3d cycles%s",
+                kind,
+                len(values),
+                sum(values) / len(values),
+                max(values),
+                note,
+            )
+        if self.lifetimes:
+            log.info("%s", format_overlap(overlap_shares(self.lifetimes, max_level=8)))
+
+    def throughput(self, tickets: list[Ticket]) -> float:
+        cycles = [t.accept_cycle for t in tickets if t.accept_cycle is not None]
+        if len(cycles) < 2:
+            return 0.0
+        return (max(cycles) - min(cycles)) / (len(cycles) - 1)
+
+    async def finish(self) -> None:
+        await self.settle()
+        self.report()
+        self.raise_error()

@@ -1,0 +1,142 @@
+"""Stimulus for the top-level tests: random traffic and pool shaping."""
+
+from __future__ import annotations
+
+import random
+from collections import deque
+from typing import Optional
+
+from tkv_env import BATCH_MAX, Env, Request, Ticket
+from tkv_model import Op, Status
+
+
+class RandomTraffic:
+    """Mixed requests on every stream, freeing blocks that earlier responses returned."""
+
+    def __init__(self, env: Env, ops: int, seed: int, error_rate: float = 0.04, batch_rate: float = 0.15):
+        self.env = env
+        self.ops = ops
+        self.rng = random.Random(seed)
+        self.error_rate = error_rate
+        self.batch_rate = batch_rate
+        self.issued = 0
+        self.owned: list[tuple[int, int]] = []
+        self.freed: deque[tuple[int, int]] = deque(maxlen=32)
+        build = env.build
+        self.pool_pages = build.num_pages
+        self.live_pages = 0
+        # Small orders are the common case, so the weights fall off with order
+        self.order_weights = [2.0 ** -(0.6 * order) for order in range(build.max_order)]
+        env.listeners.append(self.on_response)
+
+    def start(self) -> None:
+        for driver in self.env.drivers:
+            driver.source = self.source
+
+    def stop(self) -> None:
+        for driver in self.env.drivers:
+            driver.source = None
+        if self.on_response in self.env.listeners:
+            self.env.listeners.remove(self.on_response)
+
+    def on_response(self, ticket: Ticket) -> None:
+        if ticket.status != Status.OK or ticket.request.op == Op.FREE:
+            return
+        for page in ticket.pages:
+            self.owned.append((page, ticket.request.order))
+            self.live_pages += 1 << ticket.request.order
+
+    def pick_order(self) -> int:
+        return self.rng.choices(range(len(self.order_weights)), self.order_weights)[0]
+
+    def source(self, stream: int) -> Optional[Request]:
+        if self.issued >= self.ops:
+            self.env.drivers[stream].source = None
+            return None
+        self.issued += 1
+        return self.next_request()
+
+    def next_request(self) -> Request:
+        rng = self.rng
+        if rng.random() < self.error_rate:
+            return self.bad_request()
+
+        # Fill the pool, then hover near exhaustion (reached on small pools only)
+        fill = self.live_pages / self.pool_pages
+        free_rate = 0.2 if fill < 0.92 else 0.7
+        if self.owned and rng.random() < free_rate:
+            index = rng.randrange(len(self.owned))
+            self.owned[index], self.owned[-1] = self.owned[-1], self.owned[index]
+            page, order = self.owned.pop()
+            self.live_pages -= 1 << order
+            self.freed.append((page, order))
+            return Request(Op.FREE, order=order, page=page)
+
+        order = self.pick_order()
+        if rng.random() < self.batch_rate:
+            return Request(Op.BATCH, order=order, count=rng.randint(1, BATCH_MAX))
+        return Request(Op.ALLOC, order=order)
+
+    def bad_request(self) -> Request:
+        rng = self.rng
+        build = self.env.build
+        choice = rng.randrange(7)
+        if choice == 0:
+            return Request(3, order=self.pick_order(), count=rng.randrange(32), page=rng.randrange(build.num_pages))
+        if choice == 1:
+            return Request(rng.choice([Op.ALLOC, Op.FREE, Op.BATCH]), order=rng.randrange(build.max_order, 16), count=1)
+        if choice == 2:
+            return Request(Op.BATCH, order=self.pick_order(), count=rng.choice([0] + list(range(BATCH_MAX + 1, 32))))
+        if choice == 3:
+            return Request(Op.FREE, order=self.pick_order(), page=rng.randrange(build.num_pages, 1 << 32))
+        if choice == 4 and self.freed:
+            page, order = rng.choice(self.freed)
+            return Request(Op.FREE, order=order, page=page)
+        if choice == 5 and self.owned:
+            page, order = rng.choice(self.owned)
+            other = rng.choice([o for o in range(build.max_order) if o != order])
+            return Request(Op.FREE, order=other, page=page)
+        order = self.pick_order()
+        return Request(Op.FREE, order=order, page=rng.randrange(build.num_pages >> order) << order)
+
+
+async def drain_pool(env: Env) -> None:
+    """Allocate every free block, largest order first."""
+    await env.settle()
+    build = env.build
+    stream = 0
+    for order in reversed(range(build.max_order)):
+        remaining = env.model.free_count(order)
+        while remaining > 0:
+            count = min(BATCH_MAX, remaining)
+            env.send(Request(Op.BATCH, order=order, count=count), stream % env.streams)
+            stream += 1
+            remaining -= count
+        await env.settle()
+    if any(env.model.free_count(order) for order in range(build.max_order)):
+        env.fail("the pool still has free blocks after draining")
+
+
+def top_blocks(env: Env) -> list[int]:
+    """Live blocks of the top order, lowest first."""
+    top = env.build.max_order - 1
+    return sorted(page for page, order in env.model.live.items() if order == top)
+
+
+async def carve(env: Env, order: int, stream: int = 0, base: Optional[int] = None) -> tuple[int, int]:
+    """On a drained pool, free one top block and allocate its lowest order-k
+    block. The buddy of that block is then the only free block of order k."""
+    top = top_blocks(env)
+    if base is None:
+        if not top:
+            env.fail("no live top-order block to carve")
+        base = top[0]
+    elif base not in top:
+        env.fail(f"page {base} does not start a live top-order block")
+    await env.do(Request(Op.FREE, order=env.build.max_order - 1, page=base), stream)
+    ticket = await env.do(Request(Op.ALLOC, order=order), stream)
+    env.expect(ticket, Status.OK, [base])
+    buddy = base + (1 << order)
+    if env.model.free_blocks(order) != [buddy]:
+        env.fail(f"carving order {order} left free blocks {env.model.free_blocks(order)[:4]} instead of only {buddy}")
+    return base, buddy

@@ -1,0 +1,282 @@
+"""Registers, allocation, splitting and batches at the top level."""
+
+from __future__ import annotations
+
+import cocotb
+
+from tkv_env import (
+    ADDR_FREE,
+    ADDR_ID,
+    ADDR_PARAMS,
+    ADDR_STATUS,
+    BATCH_MAX,
+    ID_VALUE,
+    STATUS_IDLE,
+    STATUS_INIT_BUSY,
+    Env,
+    Request,
+)
+from tkv_model import Op, Status
+from tkv_traffic import carve, drain_pool, top_blocks
+
+
+@cocotb.test()
+async def test_registers(dut):
+    env = await Env.create(dut, seed=11, budget=20_000, name="registers")
+    build = env.build
+
+    status = await env.apb.read(ADDR_STATUS)
+    assert status & STATUS_INIT_BUSY == 0, f"STATUS reads 0x{status:x} after initialization"
+    assert status & STATUS_IDLE, f"STATUS reads 0x{status:x} with no request in the engine"
+
+    # Addresses outside the table
+    holes = [0x00C, 0x010, 0x0FC, 0x200, 0xFFC] + [ADDR_FREE + 4 * m for m in range(build.max_order, 16)]
+    for address in holes:
+        assert await env.apb.read_error(address), f"read of unmapped address 0x{address:03x} did not return PSLVERR"
+
+    # Every write is refused and changes nothing
+    for address in [ADDR_ID, ADDR_PARAMS, ADDR_STATUS, ADDR_FREE, ADDR_FREE + 4 * (build.max_order - 1), 0x00C]:
+        assert await env.apb.write_error(address, 0xFFFF_FFFF), f"write to 0x{address:03x} did not return PSLVERR"
+    assert await env.apb.read(ADDR_ID) == ID_VALUE
+    await env.check_params()
+    await env.check_free_counts()
+
+    # Counts follow traffic
+    for order in range(build.max_order):
+        env.send(Request(Op.ALLOC, order=order), order % env.streams)
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_alloc_every_order(dut):
+    env = await Env.create(dut, seed=12, budget=40_000, name="alloc every order")
+    build = env.build
+
+    # One at a time, freed straight away
+    for order in range(build.max_order):
+        ticket = await env.do(Request(Op.ALLOC, order=order))
+        env.expect(ticket, Status.OK)
+        ticket = await env.do(Request(Op.FREE, order=order, page=ticket.pages[0]))
+        env.expect(ticket, Status.OK)
+        if not env.model.is_initial():
+            env.fail(f"the pool did not merge back after an order-{order} allocation was freed")
+    await env.check_free_counts()
+
+    # Several of every order, spread over the streams
+    for round_index in range(3):
+        for order in range(build.max_order):
+            env.send(Request(Op.ALLOC, order=order), (order + round_index) % env.streams)
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_split_example(dut):
+    """An order-0 allocation from a lone order-3 block."""
+    env = await Env.create(dut, seed=13, budget=80_000, name="split example")
+
+    # Two order-3 blocks from one split, then everything else
+    first = await env.do(Request(Op.ALLOC, order=3))
+    second = await env.do(Request(Op.ALLOC, order=3))
+    base = second.pages[0]
+    if env.build.name == "default":
+        env.expect(first, Status.OK, [0])
+        env.expect(second, Status.OK, [8])
+    await drain_pool(env)
+    ticket = await env.do(Request(Op.FREE, order=3, page=base))
+    env.expect(ticket, Status.OK)
+    if env.model.free_blocks(3) != [base] or any(env.model.free_count(m) for m in range(env.build.max_order) if m != 3):
+        env.fail(f"setup did not leave only the order-3 block at page {base} free")
+
+    ticket = await env.do(Request(Op.ALLOC, order=0))
+    env.expect(ticket, Status.OK, [base])
+    remainder = [env.model.free_blocks(m) for m in range(3)]
+    if remainder != [[base + 1], [base + 2], [base + 4]]:
+        env.fail(f"split left {remainder}, expected pages {base + 1}, {base + 2} and {base + 4} at orders 0, 1 and 2")
+    await env.check_free_counts()
+    await env.restart()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_batch_full(dut):
+    env = await Env.create(dut, seed=14, budget=40_000, name="batch full")
+    build = env.build
+
+    for order in range(build.max_order):
+        ticket = await env.do(Request(Op.BATCH, order=order, count=BATCH_MAX))
+        env.expect(ticket, Status.OK)
+        await env.check_free_counts()
+        await env.free_all()
+
+    # One order-0 allocation leaves one free block at every order below the
+    # top, so a full batch then draws on several orders
+    await env.do(Request(Op.ALLOC, order=0))
+    ticket = await env.do(Request(Op.BATCH, order=0, count=BATCH_MAX))
+    env.expect(ticket, Status.OK)
+    await env.check_free_counts()
+
+    # Batches of every size
+    for count in range(1, BATCH_MAX + 1):
+        env.send(Request(Op.BATCH, order=count % build.max_order, count=count), count % env.streams)
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
+
+
+async def free_alternate(env: Env, pages: list[int], order: int, wanted: int) -> None:
+    """Free wanted blocks of one order whose buddies stay live, so nothing merges."""
+    chosen = []
+    for page in pages:
+        buddy = page ^ (1 << order)
+        if len(chosen) < wanted and page & (1 << order) == 0 and env.model.live.get(buddy) == order:
+            chosen.append(page)
+    if len(chosen) < wanted:
+        env.fail(f"only {len(chosen)} order-{order} blocks with a live buddy, {wanted} wanted")
+    for index, page in enumerate(chosen):
+        env.send(Request(Op.FREE, order=order, page=page), index % env.streams)
+    await env.settle()
+
+
+@cocotb.test()
+async def test_batch_capacity(dut):
+    """Batches exactly at capacity and one block above it."""
+    env = await Env.create(dut, seed=15, budget=200_000, name="batch capacity")
+    build = env.build
+
+    for order in (0, 1):
+        # Blocks of three orders from one corner of the pool
+        groups = {}
+        for level, pairs in ((order, 3), (order + 1, 2), (order + 2, 2)):
+            ticket = await env.do(Request(Op.BATCH, order=level, count=BATCH_MAX))
+            env.expect(ticket, Status.OK)
+            groups[level] = (ticket.pages, pairs)
+        await drain_pool(env)
+
+        # Capacity of 15 at the batch order, spread over three orders
+        for level, (pages, pairs) in groups.items():
+            await free_alternate(env, pages, level, pairs)
+        capacity = sum(env.model.free_count(level) << (level - order) for level in range(order, build.max_order))
+        if capacity != BATCH_MAX - 1:
+            env.fail(f"setup gave a capacity of {capacity} order-{order} blocks, expected {BATCH_MAX - 1}")
+        await env.check_free_counts()
+
+        ticket = await env.do(Request(Op.BATCH, order=order, count=BATCH_MAX))
+        env.expect(ticket, Status.NO_SPACE, [])
+        await env.check_free_counts()
+
+        ticket = await env.do(Request(Op.BATCH, order=order, count=BATCH_MAX - 1))
+        env.expect(ticket, Status.OK)
+        for request in (Request(Op.BATCH, order=order, count=1), Request(Op.ALLOC, order=order)):
+            ticket = await env.do(request)
+            env.expect(ticket, Status.NO_SPACE, [])
+
+        # Later responses still follow the model
+        for index in range(2 * env.streams):
+            env.send(Request(Op.ALLOC, order=index % build.max_order), index % env.streams)
+        await env.settle()
+        await env.restart()
+
+    # Whole pool at the top order, then one block too many
+    top = build.max_order - 1
+    await drain_pool(env)
+    blocks = top_blocks(env)
+    for index, page in enumerate(blocks[:4]):
+        env.send(Request(Op.FREE, order=top, page=page), index % env.streams)
+    await env.settle()
+    ticket = await env.do(Request(Op.BATCH, order=top, count=len(blocks[:4]) + 1))
+    env.expect(ticket, Status.NO_SPACE, [])
+    ticket = await env.do(Request(Op.BATCH, order=top, count=len(blocks[:4])))
+    env.expect(ticket, Status.OK)
+    await env.restart()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_bad_request(dut):
+    env = await Env.create(dut, seed=16, budget=40_000, name="bad request")
+    build = env.build
+    page_probe = build.num_pages // 2
+
+    requests = []
+    for order in range(16):
+        requests.append(Request(3, order=order, count=order, page=page_probe))
+    for order in range(build.max_order, 16):
+        requests.append(Request(Op.ALLOC, order=order))
+        requests.append(Request(Op.BATCH, order=order, count=1))
+        requests.append(Request(Op.FREE, order=order, page=0))
+        # BAD_REQUEST comes before BAD_RANGE
+        requests.append(Request(Op.FREE, order=order, page=build.num_pages))
+    for count in [0] + list(range(BATCH_MAX + 1, 32)):
+        requests.append(Request(Op.BATCH, order=0, count=count))
+
+    tickets = [env.send(request, index % env.streams) for index, request in enumerate(requests)]
+    await env.settle()
+    for ticket in tickets:
+        env.expect(ticket, Status.BAD_REQUEST, [])
+    if not env.model.is_initial():
+        env.fail("a rejected request changed the pool")
+    await env.check_free_counts()
+    await env.finish()
+
+
+async def scattered_batches(env: Env, pages: list[int]) -> None:
+    """Two full batches back to back over order-0 blocks spread one per word."""
+    for index, page in enumerate(pages):
+        env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
+    await env.settle()
+    if env.model.free_blocks(0) != sorted(pages):
+        env.fail("the scattered order-0 blocks are not the only free blocks")
+    first = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    second = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 1 % env.streams)
+    await env.settle()
+    older, younger = sorted([first, second], key=lambda t: t.sequence)
+    env.expect(older, Status.OK, sorted(pages)[:BATCH_MAX])
+    env.expect(younger, Status.OK, sorted(pages)[BATCH_MAX : 2 * BATCH_MAX])
+    env.dut._log.info(
+        "scattered batches from page %d: latencies %d and %d cycles, accepted %d cycles apart",
+        min(pages),
+        older.latency,
+        younger.latency,
+        younger.accept_cycle - older.accept_cycle,
+    )
+
+
+@cocotb.test()
+async def test_batch_scattered(dut):
+    """Batches whose blocks sit one per leaf word, and one per summary word."""
+    env = await Env.create(dut, seed=17, budget=400_000, name="batch scattered")
+    build = env.build
+    word = 64
+    wanted = 2 * BATCH_MAX
+
+    # Order-0 blocks at pages 64i+1, each with a live buddy
+    words = wanted + 4
+    for index in range(words * word // BATCH_MAX):
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX), index % env.streams)
+    await drain_pool(env)
+    pages = [p for p, o in sorted(env.model.live.items()) if o == 0 and p % word == 1 and env.model.live.get(p - 1) == 0]
+    if len(pages) < wanted:
+        env.fail(f"only {len(pages)} order-0 blocks at pages 64i+1 with a live buddy")
+    await scattered_batches(env, pages[:wanted])
+    await env.restart()
+
+    # Order-0 blocks at pages 4096i, which needs 2^17 pages
+    summary = word * word
+    if build.num_pages >= wanted * summary:
+        await drain_pool(env)
+        pages = []
+        for index in range(wanted):
+            base = index * summary
+            block, buddy = await carve(env, 0, base=base)
+            env.expect(await env.do(Request(Op.ALLOC, order=0)), Status.OK, [buddy])
+            await drain_pool(env)
+            pages.append(block)
+        await scattered_batches(env, pages)
+    else:
+        dut._log.info("one block per summary word needs %d pages, so that layout is not run on this build", wanted * summary)
+    await env.restart()
+    await env.finish()

@@ -1,0 +1,102 @@
+"""Random mixed traffic on every stream, with backpressure and resets."""
+
+from __future__ import annotations
+
+import cocotb
+
+from tkv_env import Env, Request
+from tkv_model import Op
+from tkv_traffic import RandomTraffic
+
+BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
+
+
+async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
+    traffic = RandomTraffic(env, ops, seed)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    return traffic
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    env = await Env.create(dut, seed=41, budget=40 * 1000 + 60 * 1500, name="random mixed")
+    ops = env.build.random_ops
+
+    # Back to back with no backpressure, for the throughput figure
+    env.set_gaps(0, 0)
+    env.set_backpressure([1.0] * env.streams)
+    await run_traffic(env, ops // 3, seed=411)
+    accepted = [t for t in env.scoreboard.history if t.accept_cycle is not None]
+    dut._log.info("back-to-back phase: %.2f cycles per accepted request", env.throughput(accepted))
+    await env.check_free_counts()
+
+    # Random gaps and response backpressure
+    env.set_gaps(0, 4)
+    env.set_backpressure(BACKPRESSURE[: env.streams])
+    start = len(env.scoreboard.history)
+    await run_traffic(env, ops - ops // 3, seed=412)
+    phase = env.scoreboard.history[start:]
+    dut._log.info("random phase: %.2f cycles per accepted request", env.throughput(phase))
+    statuses = {}
+    for ticket in env.scoreboard.history:
+        statuses[ticket.kind()] = statuses.get(ticket.kind(), 0) + 1
+    dut._log.info("responses by kind: %s", statuses)
+    await env.check_free_counts()
+
+    env.set_backpressure([1.0] * env.streams)
+    await env.free_all()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_under_traffic(dut):
+    env = await Env.create(dut, seed=42, budget=40 * 1000 + 30 * 1500, name="reset under traffic")
+    ops = env.build.random_ops // 2
+
+    for round_index, cut in enumerate((150, 401, 77)[: env.build.reset_rounds]):
+        env.set_gaps(0, 2)
+        env.set_backpressure(BACKPRESSURE[: env.streams])
+        traffic = RandomTraffic(env, ops, seed=420 + round_index)
+        traffic.start()
+        await env.cycles(cut)
+        in_flight = env.scoreboard.outstanding()
+        presented = sum(d.current is not None for d in env.drivers)
+        dut._log.info("reset at cycle %d with %d responses outstanding and %d requests presented", env.cycle, in_flight, presented)
+        traffic.stop()
+        await env.reset(cycles=3 + round_index)
+        if not env.model.is_initial():
+            env.fail("the model was not rebuilt by the reset")
+        await env.check_params()
+        await env.check_free_counts()
+
+    env.set_backpressure(BACKPRESSURE[: env.streams])
+    await run_traffic(env, ops, seed=429)
+    env.set_backpressure([1.0] * env.streams)
+    await env.free_all()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_response_slots(dut):
+    """A stream whose responses are not taken stops at RSP_SLOTS, and the others go on."""
+    env = await Env.create(dut, seed=43, budget=40_000, name="response slots")
+    build = env.build
+    blocked = 0
+    env.set_backpressure([0.0] + [1.0] * (env.streams - 1))
+    held = [env.send(Request(Op.ALLOC, order=0), blocked) for _ in range(build.rsp_slots + 3)]
+    others = [env.send(Request(Op.ALLOC, order=1), s) for s in range(1, env.streams) for _ in range(4)]
+    await env.cycles(200)
+
+    accepted = sum(t.accept_cycle is not None for t in held)
+    if accepted != build.rsp_slots:
+        env.fail(f"stream {blocked} had {accepted} requests accepted with no response taken, RSP_SLOTS is {build.rsp_slots}")
+    for ticket in others:
+        if not ticket.done:
+            env.fail(f"stream {ticket.stream} was held back by the blocked stream: {ticket.request.describe()} not answered")
+
+    env.set_backpressure([1.0] * env.streams)
+    await env.settle()
+    await env.free_all()
+    await env.finish()
