@@ -138,6 +138,15 @@ index when the array is over 4,096 bits. Each bank has a write buffer. A read
 returns the newest data, including a write presented in the same cycle. A
 bank's port serves a read first and drains one buffered write otherwise.
 ``i_clear`` zeroes every word and keeps ``o_busy`` high until it is done.
+While reset is asserted the macros stay disabled, because the sweep and
+buffer pointers are unknown until the first reset edge.
+
+Above 4,096 bits the wrapper uses ``fakeram_256x64`` or ``fakeram7_128x64``,
+whichever leaves fewer words unused, and stacks macros behind a registered
+row select. ``fakeram7_2048x39`` is not used, because a pair stores 78 bits
+for every 64-bit word. The full-size build holds 252 ``fakeram_256x64``, 6
+``fakeram7_128x64`` and 12 ``fakeregfile_64x64`` (``make elab``), most of them
+in the order-0 to order-2 leaves and tables.
 
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,10 +173,26 @@ Port                  Stage      Meaning
 
 An insert goes into the queue when it is below the last entry, evicting the
 last entry of a full queue into the bitmap, or when the queue is not full and
-the bitmap and staging are empty. Any other insert goes into the bitmap. A
-remove takes the block out of wherever it is. The refill walker runs while the
-queue is short and the bitmap is not empty. It finds the lowest bitmap blocks
-through the summary levels, clears them and appends them to the queue.
+the bitmap and staging are empty. An insert between the last entry and the
+staged word also joins the back of a queue that has room, and an insert into
+the staged word joins the staging. Any other insert goes into the bitmap. A
+remove takes the block out of wherever it is.
+
+The refill walker runs while the queue is short and the bitmap is not empty.
+It keeps one summary word per level as a cursor, streams leaf words in
+address order and hands one block per cycle to the queue. It reads the next
+leaf word while the current one is being taken, so a take is speculative. The
+walker restarts from the top level when an insert lands below the word it is
+about to take or when a speculative take is cancelled, because its cursor no
+longer points at the lowest block. The summary levels are exact: a leaf word
+that turns zero or nonzero updates the level above by read-modify-write.
+
+An update whose word was read by the same free's probe two cycles earlier is
+written directly, without a second read, because the issue unit keeps every
+other free off that word in between. Other bit changes wait in a small buffer
+of pending bit operations until the leaf port is free, and ``o_busy`` rises
+when more than three are pending. After reset the map must be cleared before
+use, because RAM contents are unknown. The initializer does this.
 
 Order table (``tkv_order_table``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,7 +202,15 @@ entry carries up to 16 blocks of one order and is kept in the mark buffer
 until it has been written, one read-modify-write per table word. A check
 reads the page's word at every order to which the page is aligned, looks up
 the mark buffer, and clears the bit of its own order in one atomic
-read-modify-write if it is set.
+read-modify-write if it is set. Reading every aligned order in the same cycle
+decides a failed check on one snapshot. A later read of the other orders could
+see the marks of a younger allocation and answer WRONG_ORDER where
+NOT_ALLOCATED is right.
+
+The mark buffer has eight entries of up to 16 blocks and drains its oldest
+entry one table word per read-modify-write, in cycles where no check reads
+that table. ``o_busy`` rises when fewer than five entries are free, which is
+exactly the room for four cycles of marks.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
@@ -220,6 +253,14 @@ applies the wait rules and fires one operation per cycle. A fired plan
 changes the counts in IS, a coalesced free in its X3, and the initializer
 with every block it emits.
 
+The capacities are computed from the registered counts, so they lag the
+counts by one cycle. An allocation waits one cycle when the count change of
+the cycle before could have moved the capacity of an order that it reads. A
+second copy saturated at 32 shows when an allocation in X1 cannot have pulled
+a capacity below 16, so most allocations never see this wait. A stale
+capacity can only cost a cycle, never a wrong plan, and an assertion checks
+every fired plan against the exact capacity.
+
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -229,13 +270,21 @@ the issue queue has room, both counted with the request accepted in the
 current cycle, and it was not accepted in the current cycle. Requests with a
 decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``, ``ST_MISALIGNED``) are
 answered from the front end and never enter the engine. Each stream keeps
-RSP_SLOTS slots as a ring, so its responses leave in acceptance order.
+RSP_SLOTS slots as a ring, so its responses leave in acceptance order. The
+room in the issue queue is counted without the pop of the current cycle, to
+keep the issue unit's fire decision off the ready path, which costs at most a
+cycle when the queue is nearly full. A slot write zeroes the pages at and
+beyond the response count. A single stream is accepted at most every other
+cycle, because its valid in the cycle of an acceptance may still belong to
+the request just taken.
 
 Initializer (``tkv_init``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After reset the initializer clears every RAM, then walks the pool in address
-order and emits, one per cycle, every maximal aligned block that avoids the
-reserved ranges. Each emitted block is inserted into its map through the X3
+order and emits, one every two cycles, every maximal aligned block that
+avoids the reserved ranges. It starts watching ``i_busy`` four cycles after
+the clear pulse, so every map and the order table must raise ``o_busy``
+within four cycles of ``i_clear``. Each emitted block is inserted into its map through the X3
 update port and counted by the issue unit. When every map and the order table
 are idle, acceptance is enabled.

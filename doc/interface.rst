@@ -188,7 +188,8 @@ Reserved ranges and the initial pool
 ------------------------------------
 
 Range ``i`` reserves the pages from ``RSV_BASE[i]`` to
-``RSV_BASE[i] + RSV_COUNT[i] - 1``. A range with a count of zero is empty,
+``RSV_BASE[i] + RSV_COUNT[i] - 1``, with the sum taken without wrap-around,
+so a range never reaches back to page 0. A range with a count of zero is empty,
 ranges may overlap and be unaligned, and pages at or beyond NUM_PAGES are
 ignored. A reserved page is never handed out, and a FREE of it returns
 NOT_ALLOCATED.
@@ -208,8 +209,9 @@ Reset and initialization
 While ``i_rst_n`` is low, and until initialization completes after it,
 ``o_req_ready`` and ``o_rsp_valid`` are low and ``STATUS.INIT_BUSY`` reads 1.
 A reset discards every outstanding request and every live allocation.
-Initialization takes about ``NUM_PAGES / 64`` cycles plus one cycle per block
-of the initial pool.
+Initialization takes about ``NUM_PAGES / 64`` cycles plus two cycles per
+block of the initial pool, for example 12,310 cycles at 2^20 pages with no
+reserved range. ``STATUS.INIT_BUSY`` tells when it has finished.
 
 Registers
 ---------
