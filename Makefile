@@ -20,7 +20,7 @@ UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 .PHONY: all lint elab test unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-all: lint elab unit test
+all: ci
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -37,23 +37,43 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	ELAB_PARAMS="$(PARAMS_$*)" ELAB_RTLIL=$(BUILD_DIR)/elab/$*.il TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
-test:
+test: unit top
+
+top:
 	$(MAKE) -C dv test
 
-# Every folder under dv/unit must have a Makefile with a test target. All
-# folders run, and the target fails at the end if any of them failed.
-unit:
-	@test -n "$(UNIT_DIRS)" || { echo "no unit tests under dv/unit"; exit 1; }
-	@fail=0; \
-	for dir in $(UNIT_DIRS); do \
-	  name=$$(basename $$dir); \
-	  if [ ! -f $$dir/Makefile ]; then \
-	    echo "FAILED: $$dir has no Makefile"; fail=1; continue; \
-	  fi; \
-	  $(MAKE) --no-print-directory -C $$dir test BUILD_DIR=$(BUILD_DIR)/unit/$$name \
-	    || { echo "FAILED: unit test $$name"; fail=1; }; \
-	done; \
-	exit $$fail
+# What CI runs, with make -k -j so that the independent parts go side by side
+ci: lint test elab
+
+# Every folder under dv/unit must have a Makefile with a test target
+UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
+
+.PHONY: ci top $(addprefix unit-,$(UNIT_NAMES))
+
+unit: $(addprefix unit-,$(UNIT_NAMES))
+
+$(addprefix unit-,$(UNIT_NAMES)): unit-%:
+	@test -f dv/unit/$*/Makefile || { echo "dv/unit/$* has no Makefile"; exit 1; }
+	$(MAKE) --no-print-directory -C dv/unit/$* test BUILD_DIR=$(BUILD_DIR)/unit/$*
+
+# Synthesis and post-synthesis timing on ASAP7. The pnr build is the size that
+# goes through place and route, and the default build is the full size.
+SYNTH_BUILDS := pnr default
+PARAMS_pnr := NUM_PAGES=16384 MAX_ORDER=10 NUM_STREAMS=8
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SYNTH_CORES ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$* \
+  NUM_CORES=$(SYNTH_CORES) $(PARAMS_$*)
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+
+$(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 
 clean:
 	rm -rf $(BUILD_DIR)
