@@ -41,8 +41,9 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - Holds are per probed word. The issue unit keeps the frees in X1 and X2
        in its scoreboard and holds a younger free only when the two share a
        probed word, so frees to different words fire one per cycle.
-     - ``test_frees_back_to_back_all_streams`` checks the results and prints
-       the free latency. The latency bound is not asserted yet.
+     - ``test_frees_back_to_back_all_streams`` and ``test_frees_behind_batch``
+       check the results and print the free latency. The latency bound is not
+       asserted yet.
    * - R3
      - Wait rules chained unrelated operations. A batch, then a free of an
        unrelated order-3 block, then an order-1 allocation answered the
@@ -52,8 +53,9 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - An allocation waits for an older free only when the free's order is at
        or below the highest order that the allocation's plan reads. A free
        waits for no allocation, because the order table looks up pending marks.
-     - Not covered yet. No directed test of that sequence exists, and the
-       alternating pattern is not measured at the top level.
+     - ``test_batch_free_alloc_sequence`` (the three-request sequence, latency
+       printed), ``test_alternating_alloc_free`` (throughput printed, below
+       the target, see the README)
    * - R4
      - A batch of 16 blocks scattered one per leaf word (pages 64i+1) or one per
        summary word (pages 4096i) needed 23 to 40 cycles through one leaf RAM,
@@ -85,7 +87,8 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
        RAM port first. Tables over 4,096 bits have two banks with write
        buffers.
      - Order table unit test (burst of frees behind marks),
-       ``test_batch_capacity``. Throughput is not measured yet.
+       ``test_batch_capacity``, ``test_frees_behind_batch``. The throughput of
+       a batch-heavy mix is not measured yet.
    * - R7
      - A watermark built on the capacity saturated at 16 could never clear.
        With 2048 free order-9 blocks and an order-9 threshold of 64 the
@@ -128,5 +131,4 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - The split engine inserts the tails in the same cycle as the pops. Every
        order that gets a tail is empty at that point, so the insert needs no
        search.
-     - No directed test yet. ``test_random_mixed`` compares every response
-       with the model, so a missed merge shows up at a later allocation.
+     - ``test_free_merges_with_split_tails``

@@ -63,7 +63,8 @@ BUILDS = {
         num_streams=8,
         random_ops=800,
         reset_rounds=1,
-        tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic",
+        tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
+        "|test_alternating_alloc_free|test_frees_behind_batch",
     ),
     "small": Build(
         "small",

@@ -110,9 +110,11 @@ response valid. The targets are those of the requirements.
 | Allocation latency, worst in `test_random_mixed` (cycles) | 20 | 19 | 21 | 7 |
 | Batch latency, worst in `test_random_mixed` (cycles) | 20 | 19 | 19 | 6 |
 | Batch latency, worst over all tests (cycles) | 20 | 109 | 30 | 43 |
+| Free latency behind a batch, worst in `test_frees_behind_batch` (cycles) | 2*MAX_ORDER+8 | 14 | 15 | 6 |
 | Free latency, worst in `test_random_mixed` (cycles) | 2*MAX_ORDER+8 (28, 16 on small) | 20 | 19 | 9 |
 | Cycles per accepted request, back-to-back phase of `test_random_mixed` | 2 | 1.90 | 1.91 | 2.70 (one stream) |
 | Cycles per accepted request, random phase of `test_random_mixed` | 2 | 1.91 | 1.79 | 4.06 (one stream) |
+| Accepted requests per cycle, alternating allocate and free at order 0 (`test_alternating_alloc_free`) | 0.5 | 0.426 | 0.476 | 0.334 (one stream) |
 | Initialization after reset (cycles) | | 12,310 | | 1,124 |
 
 In `test_random_mixed` on the default build, 4 requests were in flight for
@@ -129,9 +131,13 @@ Synthesis and timing on ASAP7 have not been run yet.
   requests at the port.
 - One allocation took 21 cycles on the mid build in `test_random_mixed`,
   against the bound of 20.
-- The 4-cycle bound on how long a free may delay an allocation, and the
-  alternating allocate and free pattern at one order, are not measured at the
-  top level yet.
+- Alternating allocate and free at one order on every stream reaches 0.476
+  accepted requests per cycle on mid and 0.426 on default
+  (`test_alternating_alloc_free`), below the target of 0.5, because an
+  allocation waits until an older free at or below the orders it reads has
+  left the engine.
+- The 4-cycle bound on how long a free may delay an allocation is not measured
+  yet.
 - The register block holds ID, PARAMS, STATUS and FREE_m only. Watermarks,
   the error log, the interrupt (`o_irq` is held low), the reserved-range
   registers, CTRL.REINIT and the C register header are not built yet.
@@ -142,8 +148,8 @@ Synthesis and timing on ASAP7 have not been run yet.
   word at the highest probed order fire at most one every three cycles.
 - One stream is accepted at most every other cycle, so the one-stream build
   cannot reach one request every two cycles once responses take longer.
-- The default build simulates at about 1,000 cycles per second, so CI runs 4
-  of its 19 top-level tests there and all of them on small and mid.
+- The default build simulates at about 1,000 cycles per second, so CI runs 6
+  of its 25 top-level tests there and all of them on small and mid.
 - Random traffic at 2^20 pages never comes near exhaustion, so NO_SPACE under
   random traffic is exercised on small and mid only.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
