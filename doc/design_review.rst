@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who saw only the
 requirements and the plan. Each row below is a fault that they showed with a
 concrete case, together with the fix that the design now carries. Rows R10 and
-R11 come from the same kind of review of the engine pipeline in
-``architecture.rst``. The last column names the test or run that covers the
-case, or says plainly that nothing covers it yet.
+R11 were found while the engine pipeline in ``architecture.rst`` was worked
+out, by tracing the same kind of cases through it. The pipeline itself has not
+yet had a separate review by people outside the design. The last column names
+the test or run that covers the case, or says plainly that nothing covers it
+yet.
 
 Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
 ``make test`` on every build. Unit tests are under ``dv/unit``.
