@@ -105,7 +105,10 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - Medium
      - Arrays of 1,024 to 4,096 bits use ``fakeregfile_64x64``. Place and route
        runs whole only if the netlist stays near 40,000 cells.
-     - Not run yet. ``make synth`` does not exist yet.
+     - Not measured yet. ``make synth-pnr`` has not finished. An RTL
+       elaboration counts about 51,100 flop bits at 2^14 pages, mostly in the
+       RAM write buffers, so the build is already above the size that routes
+       whole.
    * - R9
      - The batch capacity check as a ten-operand adder tree after the choice of
        the order is about 1.9 to 2.0 ns against a 1.876 ns cycle.
@@ -113,7 +116,8 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - The issue unit keeps the capacity of every order, saturated at 16, in
        registers. An allocation that could see a stale capacity waits one
        cycle instead.
-     - Not timed yet. The ``fired_cap_is_current`` assertion in the issue unit
+     - Not timed yet, because ``make synth`` has not finished. The
+       ``fired_cap_is_current`` assertion in the issue unit
        checks in every simulation that a fired plan used the exact capacity.
    * - R10
      - A failed check that reads the other orders later sees younger marks. A

@@ -1,0 +1,43 @@
+# OpenROAD flow configuration of tkv_top on ASAP7, one build per FLOW_VARIANT
+
+TKV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Build parameters
+NUM_PAGES ?= 1048576
+MAX_ORDER ?= 10
+NUM_STREAMS ?= 8
+
+export PLATFORM = asap7
+export DESIGN_NAME = tkv_top
+export DESIGN_NICKNAME = tkv_top
+export FLOW_VARIANT ?= default
+export WORK_HOME ?= $(TKV_ROOT)/build/synth
+
+# Sources come from the synthesis file list, so the flow sees exactly what elab sees
+TKV_RTL_LIST := $(TKV_ROOT)/rtl/tkv_rtl.f
+export VERILOG_FILES = $(addprefix $(TKV_ROOT)/rtl/,$(filter %.sv,$(shell sed 's://.*$$::' $(TKV_RTL_LIST))))
+export VERILOG_TOP_PARAMS = NUM_PAGES $(NUM_PAGES) MAX_ORDER $(MAX_ORDER) NUM_STREAMS $(NUM_STREAMS)
+export SDC_FILE = $(TKV_ROOT)/syn/constraints.sdc
+
+# The slang front end already defines SYNTHESIS, which drops the assertion blocks
+export SYNTH_HDL_FRONTEND = slang
+
+# We skip the SAT-based resource sharing pass, because on the 2^14-page build
+# it ran for over 15 minutes without finishing.
+export SYNTH_ARGS = -noabc -noshare
+
+# RAM macros, read as black boxes from their Liberty views
+TKV_MACROS = fakeregfile_64x64 fakeram7_128x64 fakeram_256x64
+export ADDITIONAL_LEFS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Timing corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Adders are mapped by abc
+export ADDER_MAP_FILE =

@@ -1,0 +1,96 @@
+# Post-synthesis figures of one tkv_top build (openroad, through the flow's run target)
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_2_yosys.v 1_synth.sdc
+
+set worst_count 10
+set stat_file $::env(REPORTS_DIR)/synth_stat.txt
+set paths_file $::env(REPORTS_DIR)/synth_worst_paths.rpt
+set scene WC
+
+# Cell count, macros and area
+if {![file exists $stat_file]} {
+  error "missing $stat_file"
+}
+set fh [open $stat_file r]
+set stat_lines [split [read $fh] "\n"]
+close $fh
+
+set cells ""
+set area ""
+set macros 0
+set macro_types {}
+set in_cells 0
+foreach line $stat_lines {
+  if {[regexp {^\s*([0-9]+)\s+[0-9.eE+-]*\s*cells$} $line -> count]} {
+    set cells $count
+    set in_cells 1
+  } elseif {[regexp {^\s*Chip area for (?:top )?module '\\tkv_top':\s+([0-9.]+)\s*$} $line -> value]} {
+    set area $value
+    set in_cells 0
+  } elseif {$in_cells && [regexp {^\s*([0-9]+)\s+[0-9.eE+-]*\s*(\S+)$} $line -> count type]} {
+    if {[string match fake* $type]} {
+      incr macros $count
+      lappend macro_types "$type $count"
+    }
+  } elseif {$in_cells && [string trim $line] ne ""} {
+    error "cannot parse cell line in $stat_file: $line"
+  }
+}
+if {$cells eq ""} {
+  error "no cell count in $stat_file"
+}
+if {$area eq ""} {
+  error "no chip area in $stat_file"
+}
+
+puts ""
+puts "Build $::env(FLOW_VARIANT) ([env_var_or_empty VERILOG_TOP_PARAMS])"
+puts [format "%-12s %s" Cells $cells]
+puts [format "%-12s %s (%s)" Macros $macros [join $macro_types ", "]]
+puts [format "%-12s %s um^2" Area $area]
+
+# Resets still have no buffer tree before placement, so we time data pins only.
+set_false_path -from [get_ports i_rst_n]
+
+# Setup slack per path group at the slow corner
+puts ""
+puts [format "Setup at %s, clock period %.0f ps" $scene [get_property [get_clocks core_clock] period]]
+puts [format "%-12s %10s %12s %10s %10s" Group WNS TNS Failing Endpoints]
+foreach group {core_clock in2reg reg2out in2out} {
+  set worst [find_timing_paths -path_delay max -path_group $group -scenes $scene \
+               -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $worst] == 0} {
+    if {$group eq "core_clock"} {
+      error "no register paths in group core_clock"
+    }
+    puts [format "%-12s %10s" $group "no paths"]
+    continue
+  }
+  set wns [[lindex $worst 0] slack]
+  set failing [find_timing_paths -path_delay max -path_group $group -scenes $scene \
+                 -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+  set tns 0.0
+  foreach path_end $failing {
+    set tns [expr {$tns + [$path_end slack]}]
+  }
+  set ends [find_timing_paths -path_delay max -path_group $group -scenes $scene \
+              -group_path_count 1000000 -endpoint_path_count 1]
+  puts [format "%-12s %10.1f %12.1f %10d %10d" $group [sta::time_sta_ui $wns] \
+          [sta::time_sta_ui $tns] [llength $failing] [llength $ends]]
+}
+
+# Worst paths, one per endpoint
+puts ""
+puts "Worst $worst_count setup paths at $scene"
+puts [format "%10s  %-60s  %s" Slack Startpoint Endpoint]
+set worst [find_timing_paths -path_delay max -scenes $scene -sort_by_slack \
+             -group_path_count $worst_count -endpoint_path_count 1]
+foreach path_end [lrange $worst 0 [expr {$worst_count - 1}]] {
+  puts [format "%10.1f  %-60s  %s" [sta::time_sta_ui [$path_end slack]] \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
+}
+report_checks -path_delay max -scenes $scene -sort_by_slack -group_path_count $worst_count \
+  -endpoint_path_count 1 -fields {fanout} > $paths_file
+puts "Full paths in $paths_file"

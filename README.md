@@ -81,6 +81,7 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds |
 | `make test` | Unit tests, the model's own tests, and the top-level cocotb tests on four builds |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size) |
 
 Verilator 5.052, slang, Yosys with `read_slang` and the ASAP7 Liberty files of
 OpenROAD-flow-scripts (`FLOW_HOME`) must be on the machine. The top-level
@@ -121,7 +122,13 @@ In `test_random_mixed` on the default build, 4 requests were in flight for
 34.7% of the time and 5 for 62.7%. Two response slots per stream and a
 latency near 9 cycles keep the number in flight at about five.
 
-Synthesis and timing on ASAP7 have not been run yet.
+`make synth` (synthesis and timing on ASAP7 with OpenROAD-flow-scripts, at
+2^14 pages for place and route and at full size) is set up but has not yet
+produced a figure. At 2^14 pages Yosys's SAT-based sharing pass ran for 15
+minutes without finishing, and with it skipped ABC ran for over 68 minutes on
+478,333 generic gates without a result. An RTL elaboration counts about
+51,100 flop bits at 2^14 pages and 72,600 at full size, with 12 and 270 RAM
+macros.
 
 ## Known issues
 
@@ -141,8 +148,15 @@ Synthesis and timing on ASAP7 have not been run yet.
 - The register block holds ID, PARAMS, STATUS and FREE_m only. Watermarks,
   the error log, the interrupt (`o_irq` is held low), the reserved-range
   registers, CTRL.REINIT and the C register header are not built yet.
-- Synthesis, timing and place and route have not been run, so the 533 MHz
-  target is unverified.
+- Synthesis has not finished on either build, so cell count, area and the
+  533 MHz target are unmeasured, and place and route has not been run. The
+  write buffers of the banked RAMs hold about 28,800 flop bits at 2^14 pages,
+  which alone puts that build far above the 40,000 cells that place and route
+  was planned for.
+- Timing risks found by reading the RTL: the free queue does a pop, a sorted
+  insert and an append in one cycle, the planner feeds the fire decision in
+  the same cycle, and the split engine's marks and response leave its last
+  stage through about 25 gate levels.
 - The coverage, formal and mutant targets are not set up yet.
 - A NO_SPACE answer waits for every free in flight, and frees that share a
   word at the highest probed order fire at most one every three cycles.
