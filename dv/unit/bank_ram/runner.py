@@ -4,12 +4,10 @@ import os
 import sys
 from pathlib import Path
 
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
-
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-RTL = ROOT / "rtl"
+sys.path.insert(0, str(HERE.parent))
+
+from unit_runner import ROOT, report, run_unit  # noqa: E402
 
 # Only the modules under test, so that this test does not depend on other units
 SOURCES = [
@@ -26,38 +24,8 @@ SOURCES = [
 
 def main():
     build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "unit" / "bank_ram"))
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=[RTL / name for name in SOURCES] + [HERE / "tb_storage.sv"],
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            "-O2",
-        ],
-        hdl_toplevel="tb_storage",
-        build_dir=build_dir,
-        always=True,
-    )
-    results = sim.test(
-        test_module="test_storage",
-        hdl_toplevel="tb_storage",
-        test_dir=build_dir,
-        extra_env={"PYTHONPATH": os.pathsep.join(filter(None, [str(HERE), os.environ.get("PYTHONPATH")]))},
-        build_dir=build_dir,
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        results_xml=str(build_dir / "results.xml"),
-    )
-    total, failed = get_results(results)
-    if total == 0 or failed:
-        print(f"bank_ram unit tests: {failed} of {total} failed")
-        return 1
-    print(f"bank_ram unit tests: all {total} passed")
-    return 0
+    total, failed = run_unit(HERE, SOURCES, "tb_storage", "test_storage", build_dir)
+    return report("bank_ram", total, failed)
 
 
 if __name__ == "__main__":
