@@ -89,6 +89,20 @@ requests were accepted. A stream whose response is not taken stops being
 accepted once it has RSP_SLOTS responses outstanding. Other streams go on
 without delay.
 
+The block can hold a valid request at the port, with ``o_req_ready`` low,
+whenever accepting it would make it wait inside the engine. This happens to an
+ALLOC or BATCH whose blocks are not yet in the free map's queues, to a request
+behind a chain of FREEs whose merges are still unresolved, and to any request
+while internal buffers are full. A held request is not timed, because latency
+starts at acceptance.
+
+Holding is fair. Between the first cycle in which a stream presents an ALLOC
+or BATCH and the cycle that accepts it, at most NUM_STREAMS - 1 ALLOC or BATCH
+requests of other streams are accepted. A large batch therefore cannot be
+starved by smaller allocations that keep emptying the queues. FREEs of other
+streams can still be accepted in that time. With one stream requesting, the
+block can accept a request in every cycle.
+
 Latency is counted in cycles from the rising edge that accepts a request to
 the first rising edge at which its response is valid. Response backpressure
 is not part of the latency, because a response that was valid and not taken
@@ -213,27 +227,144 @@ Initialization takes about ``NUM_PAGES / 64`` cycles plus two cycles per
 block of the initial pool, for example 12,310 cycles at 2^20 pages with no
 reserved range. ``STATUS.INIT_BUSY`` tells when it has finished.
 
+Performance
+-----------
+
+These bounds hold at every build in the parameter ranges. They are measured
+by the top-level tests, which fail on a miss.
+
+=================================  ==========================================
+Target                             Bound
+=================================  ==========================================
+ALLOC or BATCH latency             20 cycles, whenever a block of the
+                                   requested order or larger exists (for a
+                                   BATCH, whenever it fits), at any
+                                   fragmentation
+FREE latency                       2*MAX_ORDER+8 cycles, so the free is fully
+                                   coalesced when its response is valid
+Delay of an ALLOC by a FREE        4 cycles, against the latency of the same
+                                   ALLOC in an otherwise idle engine
+Aggregate throughput               One accepted request every 2 cycles under
+                                   sustained mixed traffic on every stream,
+                                   with responses taken at once
+=================================  ==========================================
+
 Registers
 ---------
 
 The register block is an APB4 slave on ``i_clk``. Every access completes with
-``o_pready`` in its first access cycle. A read of an address that is not in
-the table, or any write, returns ``o_pslverr`` high and changes nothing.
+``o_pready`` in its first access cycle, so an access takes two cycles. An
+access returns ``o_pslverr`` high and changes nothing when its address is not
+in the table below, when ``i_paddr`` is not a multiple of 4, or when it writes
+a register marked RO. A write changes only the bytes whose ``i_pstrb`` bit is
+set. Bits not listed in a register read as zero and ignore writes.
+``i_pprot`` is ignored.
 
-=======================  ======  ======  ==================================
-Address                  Name    Access  Contents
-=======================  ======  ======  ==================================
-0x000                    ID      RO      0x544B5641
-0x004                    PARAMS  RO      Bits 4:0 log2(NUM_PAGES),
-                                         bits 11:8 MAX_ORDER,
-                                         bits 15:12 NUM_STREAMS - 1,
-                                         bits 19:16 NUM_RSV,
-                                         bits 23:20 RSP_SLOTS
-0x008                    STATUS  RO      Bit 0 INIT_BUSY, bit 1 IDLE (no
-                                         request in the engine)
-0x100 + 4 * m            FREE_m  RO      Free blocks of order ``m``, for ``m``
-                                         below MAX_ORDER
-=======================  ======  ======  ==================================
+==================  ===============  ======  ====================================
+Address             Name             Access  Contents
+==================  ===============  ======  ====================================
+0x000               ID               RO      0x544B5641
+0x004               PARAMS           RO      Build parameters, see below
+0x008               STATUS           RO      Bit 0 INIT_BUSY, bit 1 IDLE
+0x00C               CTRL             RW      Bit 0 REINIT
+0x010               IRQ_STATUS       W1C     Interrupt events, see below
+0x014               IRQ_ENABLE       RW      Same bits as IRQ_STATUS, reset 0
+0x018               WMARK_STATUS     RO      Bit ``m`` set while AVAIL_m is
+                                             below WMARK_m
+0x020               ERR_LEVEL        RO      Bits 3:0, records in the error log
+0x024               ERR_DROPPED      RW      Bits 7:0, rejected requests that
+                                             found the log full, saturating at
+                                             255. Any write clears it
+0x028               ERR_INFO         RO      Oldest record, see below
+0x02C               ERR_PAGE         RO      ``i_req_page`` of the oldest record
+0x030               ERR_POP          RW      A write with bit 0 set removes the
+                                             oldest record. Reads as zero
+0x040 + 4*i         RSV_BASE_i       RW      First page of reserved range ``i``
+0x060 + 4*i         RSV_COUNT_i      RW      Pages in reserved range ``i``
+0x100 + 4*m         FREE_m           RO      Free blocks of order ``m``
+0x140 + 4*m         WMARK_m          RW      Low watermark of order ``m``, bits
+                                             log2(NUM_PAGES):0, reset 0
+0x180 + 4*m         AVAIL_m          RO      Order-``m`` blocks that could still
+                                             be allocated
+==================  ===============  ======  ====================================
 
-``FREE_m`` is exact whenever ``STATUS.IDLE`` reads 1. ``o_irq`` is held low
-in this release.
+Registers indexed by ``i`` exist for ``i`` below NUM_RSV and those indexed by
+``m`` for ``m`` below MAX_ORDER. Any other address in their ranges is
+unmapped.
+
+PARAMS holds log2(NUM_PAGES) in bits 4:0, MAX_ORDER in bits 11:8,
+NUM_STREAMS - 1 in bits 15:12, NUM_RSV in bits 19:16 and RSP_SLOTS in bits
+23:20.
+
+STATUS.INIT_BUSY reads 1 from reset, and from a write of CTRL.REINIT, until
+the pool is built. STATUS.IDLE reads 1 when no accepted request is waiting for
+its response to be written. A response that is valid and not yet taken does
+not count.
+
+Free counts and watermarks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FREE_m`` is the number of free blocks of order ``m``. It is exact whenever
+STATUS.IDLE reads 1.
+
+``AVAIL_m`` is the number of order-``m`` blocks that the free pool could
+still hand out, the sum of ``FREE_j * 2^(j-m)`` over every ``j`` from ``m``
+to MAX_ORDER-1. It is exact, never saturated, and follows the free counts with
+a lag of at most 8 cycles. WMARK_STATUS bit ``m`` is 1 while ``AVAIL_m`` is
+below ``WMARK_m`` and follows ``AVAIL_m`` in the same cycle. A threshold of 0
+never reports, and a threshold above ``NUM_PAGES >> m`` always reports.
+
+Error log
+~~~~~~~~~
+
+Every request answered BAD_REQUEST, BAD_RANGE, MISALIGNED, NOT_ALLOCATED or
+WRONG_ORDER leaves one record in the error log, a FIFO of 8 records. NO_SPACE
+is not an error and is not logged. A record that finds the log full is dropped
+and counted in ERR_DROPPED.
+
+ERR_INFO shows the oldest record: the status code in bits 2:0, the stream in
+bits 6:4, the order in bits 11:8 and the tag in bits 31:16. ERR_PAGE holds the
+32-bit ``i_req_page`` of the same request as it was at acceptance. Both read
+as zero when the log is empty, and writing ERR_POP with bit 0 set moves on to
+the next record.
+
+Records are logged in the order in which the errors are found. BAD_REQUEST,
+BAD_RANGE and MISALIGNED are found at acceptance, NOT_ALLOCATED and
+WRONG_ORDER in the engine a few cycles later. A decode error can therefore be
+logged ahead of the check error of an older FREE. Records of one kind keep
+acceptance order, and a check error found in the same cycle as a decode error
+is logged first.
+
+Interrupt
+~~~~~~~~~
+
+IRQ_STATUS collects events. A bit is set in the cycle of its event and stays
+set until software writes 1 to it. An event in the same cycle as the write
+wins, and the bit stays set.
+
+===  ==========  ============================================================
+Bit  Name        Event
+===  ==========  ============================================================
+0    ERROR       A record entered the error log
+1    DROPPED     A rejected request found the error log full
+2    LOW_WATER   Some bit of WMARK_STATUS is 1 (set in every such cycle)
+3    INIT_DONE   Initialization finished, after reset or after REINIT
+===  ==========  ============================================================
+
+``o_irq`` comes from a register and is high when any bit is set in both
+IRQ_STATUS and IRQ_ENABLE, one cycle after that is true.
+
+Reinitialization
+~~~~~~~~~~~~~~~~
+
+Writing 1 to CTRL.REINIT rebuilds the pool from the reserved ranges in
+RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls in the cycle after the
+write, and every request accepted before it runs to completion and is answered
+as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
+the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
+from the write until the pool is built, and acceptance then resumes. Writing 1
+while CTRL.REINIT reads 1 changes nothing, and writing 0 has no effect.
+Responses that are valid and not yet taken stay valid. The error log,
+ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
+their values. A reset sets the reserved-range registers back to the
+RSV_BASE and RSV_COUNT parameters.
