@@ -152,8 +152,11 @@ Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every free block of the order is in exactly one place: the sorted queue of up
-to 16 entries, the bitmap, or the refill walker's staging. Every block in the
-bitmap or the staging is above every queue entry.
+to 16 entries (``tkv_free_queue``), the leaf bitmap, the refill walker's
+staging register, or a bit operation that waits for its bitmap write
+(``tkv_free_pending``). Every block outside the queue is above every queue
+entry. The map counts the blocks outside the queue itself, so it knows when
+the bitmap and staging are empty without reading them.
 
 ====================  =========  ==============================================
 Port                  Stage      Meaning
@@ -161,22 +164,31 @@ Port                  Stage      Meaning
 ``o_queue_block``     any        Queue entries, ascending, registered
 ``o_queue_count``     any        Valid queue entries, registered
 ``i_pop_n``           X1         Remove the first ``i_pop_n`` queue entries
-``i_tail``            X1         Insert a block after the pop of the same cycle
+``i_tail``            X1         Split tail, queued after the pop of the same
+                                 cycle, which must empty the map
 ``i_probe_valid``     X1         Probe ``i_probe_block``
-``o_probe_free``      X2         The probed block was free when probed
+``o_probe_free``      X2         The probed block is free, see below
 ``i_upd``             X3         Insert or remove one block
 ``i_clear``           --         Start clearing every level
-``o_busy``            --         Registered, see the ordering rules
+``o_busy``            --         See flow control below
 ``o_idle``            --         Nothing pending and the queue holds the lowest
                                  ``min(count, 16)`` free blocks
 ====================  =========  ==============================================
 
-An insert goes into the queue when it is below the last entry, evicting the
-last entry of a full queue into the bitmap, or when the queue is not full and
-the bitmap and staging are empty. An insert between the last entry and the
-staged word also joins the back of a queue that has room, and an insert into
-the staged word joins the staging. Any other insert goes into the bitmap. A
-remove takes the block out of wherever it is.
+In one cycle the queue either pops up to 16 entries through a log shifter or
+takes one sorted insert or remove, never both, because a pop and an update
+never meet on one map. The walker's append and a split tail go to the back of
+the queue ahead of the pop of the same cycle. Because everything outside the
+queue is above its last entry, a single compare per entry tells where an
+update belongs. An update block at or below some queue entry is a queued
+block when removed and joins the queue when inserted, evicting the last entry
+of a full queue. An insert above the last entry also joins a queue that has
+room when nothing is outside the queue, or when it lies in a word below the
+one being staged. An insert into the staged word joins the staging, and any
+other insert goes to the bitmap. A remove takes the block out of wherever it
+is. For example, with the queue ending at 30 and 41 staged, a free of 34 joins
+the staging and leaves it before 41, and a free of 4000 into an order with an
+empty bitmap is in the queue in the cycle after its update.
 
 The refill walker runs while the queue is short and the bitmap is not empty.
 It keeps one summary word per level as a cursor, streams leaf words in
@@ -184,15 +196,86 @@ address order and hands one block per cycle to the queue. It reads the next
 leaf word while the current one is being taken, so a take is speculative. The
 walker restarts from the top level when an insert lands below the word it is
 about to take or when a speculative take is cancelled, because its cursor no
-longer points at the lowest block. The summary levels are exact: a leaf word
-that turns zero or nonzero updates the level above by read-modify-write.
+longer points at the lowest block. If the queue fills while blocks are
+staged, the staged word is written back and found again later. A take starts
+only in a cycle without a probe or an update and with an empty pending
+buffer, so no bit operation on the taken word can fall between its read and
+its load. The summary levels are exact: a leaf word that turns zero or
+nonzero updates the level above by read-modify-write.
 
-An update whose word was read by the same free's probe two cycles earlier is
-written directly, without a second read, because the issue unit keeps every
-other free off that word in between. Other bit changes wait in a small buffer
-of pending bit operations until the leaf port is free, and ``o_busy`` rises
-when more than three are pending. After reset the map must be cleared before
+Bitmap writes
+^^^^^^^^^^^^^
+
+Every update of the coalescing engine is in the word that the same free
+probed two cycles earlier. The map keeps that word, corrected by every write
+to it since the read, and writes the update into it directly in the next
+cycle without a second read. Two updates to one word in consecutive cycles
+chain through the same correction, because the younger one takes the older
+one's write as it goes to the RAM. Any other bit operation (an evicted queue
+entry, an insert at the top order or from the initializer) waits in the
+pending buffer of eight entries. An entry starts its read-modify-write in a
+cycle without a probe, two cycles after the last probe, so it never meets a
+direct write on the write port. An evicted block that waits there is still
+free state: a probe finds it, and a remove of it cancels the pending insert.
+
+Probe answers
+^^^^^^^^^^^^^
+
+A probe presented in cycle ``c`` answers in cycle ``c+1`` whether the block
+is free once every micro-op presented up to and including cycle ``c`` has
+been applied. This includes an ``i_upd`` of cycle ``c``, whether it is for the
+probed block or for any other block of the same word. The answer combines the
+queue, the staging, the pending buffer and the direct write in flight at the
+probe with the leaf word read in the same cycle, and the update of cycle
+``c`` overrides it when it is for the same block.
+
+Frees therefore fire back to back. For frees A, B and C fired in consecutive
+cycles, C's probe meets A's update in the same cycle and sees it, while B's
+update arrives one cycle after C's probe. The coalescing engine corrects C's
+answer for B's update itself.
+
+Rules the map relies on
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The map checks each of these with an assertion.
+
+1. A pop or a tail never comes with an update, and a probe never with a pop
+   or a tail.
+2. A tail comes only with a pop that empties the map. The plan puts tails
+   only into orders that the allocation empties.
+3. An insert is of a block that is not free, and a remove of a block that is.
+4. No micro-op arrives during a clear.
+
+An update whose word was not probed two cycles earlier is still correct, but
+it waits in the pending buffer. After reset the map must be cleared before
 use, because RAM contents are unknown. The initializer does this.
+
+Flow control
+^^^^^^^^^^^^
+
+``o_busy`` is high while a clear runs, and otherwise only in two cases.
+
+1. More than three bit operations wait in the pending buffer after the
+   cycle's changes. The buffer drains one entry in every cycle ``c`` with no
+   probe in ``c`` or ``c-2``, so this needs a run of frees that evict queue
+   entries (inserts below the last entry of a full queue) while frees of the
+   same or a lower order probe the map in nearly every cycle. The top order
+   is never probed, so its inserts never wait long.
+2. The leaf RAM or a summary RAM raises its own ``o_busy``, which happens when
+   the write buffer of a single-port macro bank fills. A probe every cycle to
+   one bank with a write to the same bank every cycle leaves the buffer no
+   cycle to drain.
+
+Assertions
+^^^^^^^^^^
+
+The assertions at the end of ``tkv_free_map`` keep a reference set of the
+free blocks, one bit per block, built from the micro-ops alone. They check
+that every probe answer agrees with it, that the set holds exactly the queue
+count plus the blocks outside the queue, that every queue entry is free, that
+the queue is sorted and below every staged and pending block, that no block
+is both queued and staged, that no pending operation touches the staged word,
+and that a probed block is never both set in the bitmap and queued or staged.
 
 Order table (``tkv_order_table``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,12 +1,12 @@
 // Free map of one order
 //
 // The lowest free blocks sit in a sorted register queue, and the rest in a
-// leaf bitmap with summary levels above it. Bitmap inserts and removes wait
-// in a small buffer of bit operations until the leaf port is free, unless a
-// probe of the same word two cycles earlier lets them write straight away.
-// The refill walker follows the summaries upward in address order, takes one
-// whole leaf word per cycle and hands its blocks to the queue one per cycle,
-// parking the rest of a word in its staging register.
+// leaf bitmap with summary levels above it. A bitmap update whose word the
+// same free probed two cycles earlier is written straight from that read, and
+// any other bit operation waits in tkv_free_pending for a read-modify-write
+// slot. The refill walker follows the summaries upward in address order, takes
+// one whole leaf word into its staging register and hands its blocks to the
+// queue one per cycle.
 module tkv_free_map
   import tkv_pkg::*;
 #(
@@ -37,19 +37,16 @@ module tkv_free_map
   localparam int unsigned LEVELS = (PAGE_BITS - TKV_WORD_BITS_W + TKV_WORD_BITS_W - 1)
       / TKV_WORD_BITS_W;
   localparam int unsigned LEAF_AW = (LEAF_WORDS > 1) ? $clog2(LEAF_WORDS) : 1;
-  localparam int unsigned LEAF_RAM_WORDS = LEAF_WORDS;
   localparam int unsigned LEVEL_W = $clog2(LEVELS + 1);
   localparam int unsigned QDEPTH = TKV_QUEUE_DEPTH;
 
   // Pending bit operations and the room kept for four cycles of micro-ops
   localparam int unsigned PB_DEPTH = 8;
   localparam int unsigned PB_HEADROOM = 5;
-  localparam int unsigned PB_COUNT_W = $clog2(PB_DEPTH + 1);
 
   typedef logic [LEAF_AW-1:0] waddr_t;
   typedef logic [TKV_WORD_BITS_W-1:0] wbit_t;
   typedef logic [TKV_FREE_W-1:0] rest_t;
-  typedef logic [PB_COUNT_W-1:0] pb_count_t;
   typedef logic [$clog2(QDEPTH)-1:0] qindex_t;
 
   typedef enum logic [1:0] {
@@ -73,130 +70,140 @@ module tkv_free_map
     return (block_t'(word) << TKV_WORD_BITS_W) | block_t'(position);
   endfunction
 
-  function automatic word_t bit_mask(block_t block);
-    return word_t'(1) << bit_of(block);
+  // One-hot bit of a word, decoded from two octal digits
+  function automatic word_t bit_mask(wbit_t position);
+    logic  [7:0] low;
+    logic  [7:0] high;
+    word_t       mask;
+    for (int i = 0; i < 8; i++) begin
+      low[i]  = (position[2:0] == 3'(i));
+      high[i] = (position[5:3] == 3'(i));
+    end
+    for (int i = 0; i < TKV_WORD_W; i++) begin
+      mask[i] = high[i/8] && low[i%8];
+    end
+    return mask;
   endfunction
 
   function automatic word_t apply_op(word_t data, upd_e kind, block_t block);
-    return (kind == UPD_INSERT) ? (data | bit_mask(block)) : (data & ~bit_mask(block));
+    word_t mask;
+    mask = bit_mask(bit_of(block));
+    return (kind == UPD_INSERT) ? (data | mask) : (data & ~mask);
   endfunction
 
+  // Lowest set bit by halving, six levels of a reduce and a select
   function automatic wbit_t first_set(word_t data);
+    word_t rest;
     wbit_t position;
+    rest = data;
     position = '0;
-    for (int i = TKV_WORD_W - 1; i >= 0; i--) begin
-      if (data[i]) begin
-        position = wbit_t'(i);
+    for (int s = TKV_WORD_BITS_W - 1; s >= 0; s--) begin
+      if ((rest & ((word_t'(1) << (1 << s)) - 1'b1)) == '0) begin
+        position[s] = 1'b1;
+        rest = rest >> (1 << s);
       end
     end
     return position;
   endfunction
 
   // Control state
-  logic                   clearing_r;
-  logic                   clearing_nxt;
-  logic                   busy_r;
-  logic                   busy_nxt;
-  rest_t                  rest_r;
-  rest_t                  rest_nxt;
+  logic                  clearing_r;
+  logic                  clearing_nxt;
+  logic                  busy_r;
+  logic                  busy_nxt;
+  rest_t                 rest_r;
+  rest_t                 rest_nxt;
 
-  logic                   loading_r;
-  waddr_t                 take_word_r;
+  logic                  loading_r;
+  waddr_t                take_word_r;
 
-  stage_e                 stage_r;
-  stage_e                 stage_nxt;
-  waddr_t                 stage_word_r;
-  waddr_t                 stage_word_nxt;
-  word_t                  stage_bits_r;
-  word_t                  stage_bits_nxt;
+  stage_e                stage_r;
+  stage_e                stage_nxt;
+  waddr_t                stage_word_r;
+  waddr_t                stage_word_nxt;
+  word_t                 stage_bits_r;
+  word_t                 stage_bits_nxt;
 
-  logic    [PB_DEPTH-1:0] pb_valid_r;
-  logic    [PB_DEPTH-1:0] pb_valid_nxt;
-  upd_e    [PB_DEPTH-1:0] pb_kind_r;
-  upd_e    [PB_DEPTH-1:0] pb_kind_nxt;
-  block_t  [PB_DEPTH-1:0] pb_block_r;
-  block_t  [PB_DEPTH-1:0] pb_block_nxt;
+  logic                  direct_valid_r;
+  logic                  direct_valid_nxt;
+  upd_e                  direct_kind_r;
+  block_t                direct_block_r;
+  word_t                 direct_data_r;
+  word_t                 direct_data_nxt;
 
-  logic                   exec_valid_r;
-  logic                   exec_valid_nxt;
-  upd_e                   exec_kind_r;
-  upd_e                   exec_kind_nxt;
-  block_t                 exec_block_r;
-  block_t                 exec_block_nxt;
-
-  logic                   direct_valid_r;
-  logic                   direct_valid_nxt;
-  upd_e                   direct_kind_r;
-  upd_e                   direct_kind_nxt;
-  block_t                 direct_block_r;
-  block_t                 direct_block_nxt;
-  word_t                  direct_data_r;
-  word_t                  direct_data_nxt;
-
-  logic                   probe_valid_r;
-  waddr_t                 probe_word_r;
-  wbit_t                  probe_bit_r;
-  logic                   probe_hit_r;
-  logic                   probe_take_r;
-  logic                   probe_removed_r;
-  logic                   cache_valid_r;
-  waddr_t                 cache_word_r;
-  word_t                  cache_data_r;
+  logic                  probe_valid_r;
+  waddr_t                probe_word_r;
+  wbit_t                 probe_bit_r;
+  logic                  probe_hit_r;
+  logic                  probe_take_r;
+  logic                  probe_removed_r;
+  logic                  probe_upd_r;
+  logic                  probe_upd_free_r;
+  logic                  cache_valid_r;
+  waddr_t                cache_word_r;
+  word_t                 cache_data_r;
 
   // Leaf RAM
-  logic                   leaf_busy;
-  logic                   leaf_rd_en;
-  waddr_t                 leaf_rd_addr;
-  word_t                  leaf_rd_data;
-  logic                   leaf_wr_en;
-  waddr_t                 leaf_wr_addr;
-  word_t                  leaf_wr_data;
-  logic                   leaf_change;
-  logic                   leaf_nonzero;
+  logic                  leaf_busy;
+  logic                  leaf_rd_en;
+  waddr_t                leaf_rd_addr;
+  word_t                 leaf_rd_data;
+  logic                  leaf_wr_en;
+  waddr_t                leaf_wr_addr;
+  word_t                 leaf_wr_data;
+  logic                  leaf_change;
+  logic                  leaf_nonzero;
 
   // Summary levels
-  logic                   levels_busy;
-  logic                   levels_pending;
-  logic                   levels_set_pending;
-  logic                   walk_rd_en;
-  logic    [ LEVEL_W-1:0] walk_rd_level;
-  waddr_t                 walk_rd_addr;
-  logic                   walk_grant;
-  word_t                  walk_rd_data;
+  logic                  levels_busy;
+  logic                  levels_pending;
+  logic                  levels_set_pending;
+  logic                  walk_rd_en;
+  logic    [LEVEL_W-1:0] walk_rd_level;
+  waddr_t                walk_rd_addr;
+  logic                  walk_grant;
+  word_t                 walk_rd_data;
 
   // Queue
-  block_t  [  QDEPTH-1:0] queue_block;
-  qcount_t                queue_count;
-  logic                   q_ins_valid;
-  block_t                 q_ins_block;
-  logic                   q_rem_valid;
-  logic                   q_app_valid;
-  block_t                 q_app_block;
-  logic                   evict_valid;
-  block_t                 evict_block;
+  block_t  [ QDEPTH-1:0] queue_block;
+  qcount_t               queue_count;
+  logic                  queue_within;
+  logic                  q_app_valid;
+  block_t                q_app_block;
+  logic                  evict_valid;
+  block_t                evict_block;
 
-  logic                   quiet;
+  // Pending bit operations
+  logic                  pending_direct;
+  logic                  exec_start;
+  block_t                exec_next_block;
+  logic                  exec_valid;
+  upd_e                  exec_kind;
+  block_t                exec_block;
+  logic                  pending_probe_insert;
+  logic                  pending_probe_remove;
+  logic                  pending_insert;
+  logic                  pending_empty;
+  logic                  pending_high;
+
+  logic                  quiet;
   // Nothing reaches the RAMs in reset, because the stage registers still hold
   // their initial values in the first reset cycle.
   assign quiet = !i_clear && !clearing_r && i_rst_n;
 
-  // Micro-op of this cycle
-  // An update and a pop never meet on one map, so one block operation
-  // covers both.
-  logic    op_insert;
-  logic    op_remove;
-  block_t  op_block;
-  count_t  pop_n;
-  qcount_t popped_count;
-  block_t  last_block;
+  // Update of this cycle
+  // A pop never meets an update on one map, so the queue has room for an
+  // insert exactly when it is not full.
+  logic   upd_insert;
+  logic   upd_remove;
+  block_t op_block;
+  logic   queue_room;
 
   always_comb begin
-    op_insert = i_upd.valid ? (i_upd.kind == UPD_INSERT) : i_tail_valid;
-    op_remove = i_upd.valid && (i_upd.kind == UPD_REMOVE);
-    op_block = i_upd.valid ? i_upd.block : i_tail_block;
-    pop_n = i_upd.valid ? '0 : i_pop_n;
-    popped_count = queue_count - qcount_t'(pop_n);
-    last_block = queue_block[qindex_t'(queue_count-1'b1)];
+    upd_insert = i_upd.valid && (i_upd.kind == UPD_INSERT);
+    upd_remove = i_upd.valid && (i_upd.kind == UPD_REMOVE);
+    op_block   = i_upd.block;
+    queue_room = (queue_count < qcount_t'(QDEPTH));
   end
 
   // A take read while the previous word loads is speculative. Its load only
@@ -205,21 +212,23 @@ module tkv_free_map
   logic load_commit;
   assign load_commit = loading_r && (stage_r == S_EMPTY);
 
-  // Staging as seen by this cycle's micro-op
+  // Staging as seen by this cycle's update
   logic   write_back;
   logic   stage_open;
   logic   stage_ordered;
   waddr_t stage_word;
 
   always_comb begin
-    write_back = (stage_r == S_BACK) && !exec_valid_r && !direct_valid_r && !leaf_busy && quiet;
+    write_back = (stage_r == S_BACK) && !exec_valid && !direct_valid_r && !leaf_busy && quiet;
     stage_open = ((stage_r == S_DRAIN) || ((stage_r == S_BACK) && !write_back) || load_commit);
     stage_ordered = (stage_r == S_DRAIN) || load_commit;
     stage_word = load_commit ? take_word_r : stage_word_r;
   end
 
   // Placement
-  logic in_queue;
+  // Every block outside the queue is above its last entry, so an update block
+  // at or below some queue entry is queued when free and belongs there when
+  // inserted.
   logic ins_queue;
   logic ins_stage;
   logic ins_map;
@@ -230,23 +239,14 @@ module tkv_free_map
   logic ev_map;
 
   always_comb begin
-    in_queue = 1'b0;
-    for (int i = 0; i < QDEPTH; i++) begin
-      if ((qcount_t'(i) < queue_count) && (queue_block[i] == op_block)) begin
-        in_queue = 1'b1;
-      end
-    end
+    ins_queue = upd_insert && (queue_within || (queue_room && (rest_r == '0))
+        || (stage_ordered && (word_of(op_block) < stage_word) && queue_room));
+    ins_stage = upd_insert && !ins_queue && stage_open && (word_of(op_block) == stage_word);
+    ins_map = upd_insert && !ins_queue && !ins_stage;
 
-    ins_queue = op_insert && (((popped_count != '0) && (op_block < last_block))
-        || ((popped_count < qcount_t'(QDEPTH)) && (rest_r == '0))
-        || (stage_ordered && (word_of(op_block) < stage_word) &&
-        (popped_count < qcount_t'(QDEPTH))));
-    ins_stage = op_insert && !ins_queue && stage_open && (word_of(op_block) == stage_word);
-    ins_map = op_insert && !ins_queue && !ins_stage;
-
-    rem_queue = op_remove && in_queue;
-    rem_stage = op_remove && !in_queue && stage_open && (word_of(op_block) == stage_word);
-    rem_map = op_remove && !in_queue && !rem_stage;
+    rem_queue = upd_remove && queue_within;
+    rem_stage = upd_remove && !queue_within && stage_open && (word_of(op_block) == stage_word);
+    rem_map = upd_remove && !queue_within && !rem_stage;
 
     ev_stage = evict_valid && stage_open && (word_of(evict_block) == stage_word);
     ev_map = evict_valid && !ev_stage;
@@ -256,91 +256,34 @@ module tkv_free_map
   logic   map_valid;
   upd_e   map_kind;
   block_t map_block;
+  logic   map_cached;
 
   always_comb begin
-    map_valid = ins_map || rem_map || ev_map;
-    map_kind  = rem_map ? UPD_REMOVE : UPD_INSERT;
-    map_block = ev_map ? evict_block : op_block;
-  end
-
-  // Pending buffer lookups
-  logic  [PB_DEPTH-1:0] pb_cancel;
-  logic  [PB_DEPTH-1:0] pb_absorb;
-  logic  [PB_DEPTH-1:0] pb_free_slot;
-  logic                 cancel;
-  logic                 go_direct;
-  logic                 enqueue;
-  word_t                absorb_set;
-  word_t                absorb_clear;
-
-  always_comb begin
-    absorb_set   = '0;
-    absorb_clear = '0;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      pb_cancel[i] = map_valid && pb_valid_r[i] && (pb_block_r[i] == map_block)
-          && (pb_kind_r[i] != map_kind);
-      pb_absorb[i] = load_commit && pb_valid_r[i] && (word_of(pb_block_r[i]) == take_word_r);
-      if (pb_absorb[i]) begin
-        if (pb_kind_r[i] == UPD_INSERT) begin
-          absorb_set = absorb_set | bit_mask(pb_block_r[i]);
-        end else begin
-          absorb_clear = absorb_clear | bit_mask(pb_block_r[i]);
-        end
-      end
-    end
-    cancel = |pb_cancel;
-    go_direct = map_valid && !cancel && cache_valid_r && (word_of(map_block) == cache_word_r);
-    enqueue = map_valid && !cancel && !go_direct;
-
-    pb_free_slot = '0;
-    for (int i = PB_DEPTH - 1; i >= 0; i--) begin
-      if (!pb_valid_r[i]) begin
-        pb_free_slot = '0;
-        pb_free_slot[i] = 1'b1;
-      end
-    end
+    map_valid  = (ins_map || rem_map || ev_map) && quiet;
+    map_kind   = rem_map ? UPD_REMOVE : UPD_INSERT;
+    map_block  = ev_map ? evict_block : op_block;
+    map_cached = cache_valid_r && (word_of(map_block) == cache_word_r);
   end
 
   // Leaf read port
   // Probes come first. A read-modify-write is not started two cycles after a
   // probe, because that probe's word may be written directly in the next
-  // cycle and the two writes would collide.
-  logic                  rmw_ok;
-  logic                  take_start;
-  waddr_t                candidate;
-  logic                  walk_idle;
-  logic                  walk_start_ok;
-  logic                  walk_take_ok;
-  logic                  walk_drop;
-  logic                  walk_insert;
-  logic   [PB_DEPTH-1:0] pb_ready;
-  logic   [PB_DEPTH-1:0] exec_pick;
-  logic                  exec_start;
+  // cycle and the two writes would collide. A take also waits for a cycle
+  // without an update and for an empty pending buffer, so no bit operation
+  // on the taken word can be missed between its read and its load.
+  logic   rmw_ok;
+  logic   take_start;
+  waddr_t candidate;
+  logic   walk_idle;
+  logic   walk_start_ok;
+  logic   walk_take_ok;
+  logic   walk_drop;
+  logic   walk_insert;
 
   assign rmw_ok = quiet && !i_probe_valid && !cache_valid_r && !leaf_busy;
 
   always_comb begin
-    pb_ready  = pb_valid_r & ~pb_cancel & ~pb_absorb;
-    exec_pick = '0;
-    for (int i = PB_DEPTH - 1; i >= 0; i--) begin
-      if (pb_ready[i]) begin
-        exec_pick = '0;
-        exec_pick[i] = 1'b1;
-      end
-    end
-    exec_start = rmw_ok && !take_start && (|pb_ready);
-
-    exec_block_nxt = exec_block_r;
-    exec_kind_nxt = exec_kind_r;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      if (exec_pick[i]) begin
-        exec_block_nxt = pb_block_r[i];
-        exec_kind_nxt  = pb_kind_r[i];
-      end
-    end
-    exec_valid_nxt = exec_start;
-
-    leaf_rd_en = 1'b0;
+    leaf_rd_en   = 1'b0;
     leaf_rd_addr = word_of(i_probe_block);
     if (quiet && i_probe_valid) begin
       leaf_rd_en = 1'b1;
@@ -349,7 +292,7 @@ module tkv_free_map
       leaf_rd_addr = candidate;
     end else if (exec_start) begin
       leaf_rd_en   = 1'b1;
-      leaf_rd_addr = word_of(exec_block_nxt);
+      leaf_rd_addr = word_of(exec_next_block);
     end
   end
 
@@ -357,29 +300,33 @@ module tkv_free_map
   // At most one write per cycle. A write-back waits for a cycle without a
   // read-modify-write or direct write, and a direct write never meets a
   // read-modify-write because none starts while the probe cache is live.
-  word_t leaf_old;
+  word_t  leaf_old;
+  word_t  modify_base;
+  upd_e   modify_kind;
+  block_t modify_block;
+  word_t  modified;
 
   always_comb begin
-    leaf_wr_en = 1'b0;
+    modify_base  = exec_valid ? leaf_rd_data : direct_data_r;
+    modify_kind  = exec_valid ? exec_kind : direct_kind_r;
+    modify_block = exec_valid ? exec_block : direct_block_r;
+    modified     = apply_op(modify_base, modify_kind, modify_block);
+
+    leaf_wr_en   = 1'b0;
     leaf_wr_addr = stage_word_r;
     leaf_wr_data = stage_bits_r;
-    leaf_old = '0;
+    leaf_old     = '0;
     if (quiet) begin
-      if (exec_valid_r) begin
-        leaf_wr_en = 1'b1;
-        leaf_wr_addr = word_of(exec_block_r);
-        leaf_wr_data = apply_op(leaf_rd_data, exec_kind_r, exec_block_r);
-        leaf_old = leaf_rd_data;
-      end else if (load_commit) begin
-        leaf_wr_en = 1'b1;
+      if (load_commit) begin
+        leaf_wr_en   = 1'b1;
         leaf_wr_addr = take_word_r;
         leaf_wr_data = '0;
-        leaf_old = leaf_rd_data;
-      end else if (direct_valid_r) begin
-        leaf_wr_en = 1'b1;
-        leaf_wr_addr = word_of(direct_block_r);
-        leaf_wr_data = apply_op(direct_data_r, direct_kind_r, direct_block_r);
-        leaf_old = direct_data_r;
+        leaf_old     = leaf_rd_data;
+      end else if (exec_valid || direct_valid_r) begin
+        leaf_wr_en   = 1'b1;
+        leaf_wr_addr = word_of(modify_block);
+        leaf_wr_data = modified;
+        leaf_old     = modify_base;
       end else if (write_back && (stage_bits_r != '0)) begin
         leaf_wr_en = 1'b1;
       end
@@ -389,7 +336,7 @@ module tkv_free_map
   end
 
   tkv_bank_ram #(
-      .DEPTH   (LEAF_RAM_WORDS),
+      .DEPTH   (LEAF_WORDS),
       .WR_PORTS(1)
   ) u_leaf (
       .i_clk    (i_clk),
@@ -426,48 +373,44 @@ module tkv_free_map
   );
 
   // Pending buffer and direct writes
-  always_comb begin
-    pb_valid_nxt = pb_valid_r & ~pb_cancel & ~pb_absorb;
-    if (exec_start) begin
-      pb_valid_nxt = pb_valid_nxt & ~exec_pick;
-    end
-    pb_kind_nxt  = pb_kind_r;
-    pb_block_nxt = pb_block_r;
-    if (enqueue) begin
-      for (int i = 0; i < PB_DEPTH; i++) begin
-        if (pb_free_slot[i]) begin
-          pb_valid_nxt[i] = 1'b1;
-          pb_kind_nxt[i]  = map_kind;
-          pb_block_nxt[i] = map_block;
-        end
-      end
-    end
+  tkv_free_pending #(
+      .DEPTH   (PB_DEPTH),
+      .HEADROOM(PB_HEADROOM)
+  ) u_pending (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_quiet          (quiet),
+      .i_op_valid       (map_valid),
+      .i_op_kind        (map_kind),
+      .i_op_block       (map_block),
+      .i_op_cached      (map_cached),
+      .o_direct         (pending_direct),
+      .i_exec_ok        (rmw_ok && !take_start),
+      .o_exec_start     (exec_start),
+      .o_exec_next_block(exec_next_block),
+      .o_exec_valid     (exec_valid),
+      .o_exec_kind      (exec_kind),
+      .o_exec_block     (exec_block),
+      .i_probe_block    (i_probe_block),
+      .o_probe_insert   (pending_probe_insert),
+      .o_probe_remove   (pending_probe_remove),
+      .o_insert_pending (pending_insert),
+      .o_empty          (pending_empty),
+      .o_high           (pending_high)
+  );
 
-    direct_valid_nxt = go_direct && quiet;
-    direct_kind_nxt  = map_kind;
-    direct_block_nxt = map_block;
+  always_comb begin
+    direct_valid_nxt = pending_direct;
     direct_data_nxt  = (leaf_wr_en && (leaf_wr_addr == cache_word_r)) ? leaf_wr_data : cache_data_r;
   end
 
   // Refill walker
-  logic pb_insert;
-
   always_comb begin
-    pb_insert = 1'b0;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      if (pb_valid_r[i] && (pb_kind_r[i] == UPD_INSERT)) begin
-        pb_insert = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    walk_start_ok = (stage_r == S_EMPTY) && !loading_r && (queue_count < qcount_t'(QDEPTH))
-        && (rest_r != '0) && !pb_insert && !(exec_valid_r && (exec_kind_r == UPD_INSERT))
-        && !(direct_valid_r && (direct_kind_r == UPD_INSERT)) && !levels_set_pending;
-    walk_take_ok = rmw_ok && (stage_r == S_EMPTY);
-    walk_drop = (queue_count == qcount_t'(QDEPTH)) || (stage_r == S_BACK) || (rest_r == '0)
-        || (loading_r && !load_commit);
+    walk_start_ok = (stage_r == S_EMPTY) && !loading_r && queue_room && (rest_r != '0)
+        && !pending_insert && !(direct_valid_r && (direct_kind_r == UPD_INSERT))
+        && !levels_set_pending;
+    walk_take_ok = rmw_ok && (stage_r == S_EMPTY) && pending_empty && !i_upd.valid;
+    walk_drop = !queue_room || (stage_r == S_BACK) || (rest_r == '0) || (loading_r && !load_commit);
     walk_insert = map_valid && (map_kind == UPD_INSERT);
   end
 
@@ -495,39 +438,40 @@ module tkv_free_map
 
   // Staging and queue refill
   logic    drain;
-  word_t   loaded_bits;
-  word_t   drain_bits;
+  word_t   stage_base;
+  block_t  stage_op_block;
+  word_t   stage_op_mask;
   word_t   stage_bits_op;
+  block_t  drain_block;
   qcount_t queue_after;
 
   always_comb begin
-    loaded_bits   = (leaf_rd_data | absorb_set) & ~absorb_clear;
-    stage_bits_op = load_commit ? loaded_bits : stage_bits_r;
-    if (ins_stage) begin
-      stage_bits_op = stage_bits_op | bit_mask(op_block);
+    stage_base = load_commit ? leaf_rd_data : stage_bits_r;
+    stage_op_block = ev_stage ? evict_block : op_block;
+    stage_op_mask = bit_mask(bit_of(stage_op_block));
+    stage_bits_op = stage_base;
+    if (ins_stage || ev_stage) begin
+      stage_bits_op = stage_bits_op | stage_op_mask;
     end
     if (rem_stage) begin
-      stage_bits_op = stage_bits_op & ~bit_mask(op_block);
-    end
-    if (ev_stage) begin
-      stage_bits_op = stage_bits_op | bit_mask(evict_block);
+      stage_bits_op = stage_bits_op & ~stage_op_mask;
     end
 
     // A loaded word hands its first block to the queue in the load cycle
-    drain_bits = load_commit ? loaded_bits : stage_bits_r;
-    drain = (load_commit || (stage_r == S_DRAIN)) && (drain_bits != '0) && !ins_stage && !rem_stage
-        && !ev_stage && !ins_queue && !rem_queue && (popped_count < qcount_t'(QDEPTH)) && quiet;
-    q_app_valid = drain;
-    q_app_block = block_at(stage_word, first_set(drain_bits));
+    drain = (load_commit || (stage_r == S_DRAIN)) && (stage_base != '0) && !ins_stage
+        && !rem_stage && !ev_stage && !ins_queue && !rem_queue && queue_room && !i_tail_valid
+        && quiet;
+    drain_block = block_at(stage_word, first_set(stage_base));
 
-    stage_bits_nxt = stage_bits_op;
-    if (drain) begin
-      stage_bits_nxt = stage_bits_nxt & ~(word_t'(1) << first_set(drain_bits));
-    end
-    stage_word_nxt = load_commit ? take_word_r : stage_word_r;
+    // A split tail lands in a queue that its own pop empties
+    q_app_valid = (drain || i_tail_valid) && quiet;
+    q_app_block = i_tail_valid ? i_tail_block : drain_block;
 
-    queue_after = popped_count + qcount_t'(ins_queue && !evict_valid) - qcount_t'(rem_queue)
-        + qcount_t'(drain);
+    stage_bits_nxt = drain ? (stage_base & (stage_base - 1'b1)) : stage_bits_op;
+    stage_word_nxt = stage_word;
+
+    queue_after = queue_count - qcount_t'(i_upd.valid ? '0 : i_pop_n) + qcount_t'(q_app_valid)
+        + qcount_t'(ins_queue && !evict_valid) - qcount_t'(rem_queue);
 
     stage_nxt = stage_r;
     if (load_commit) begin
@@ -550,22 +494,15 @@ module tkv_free_map
     end
   end
 
-  // Queue
-  always_comb begin
-    q_ins_valid = ins_queue;
-    q_ins_block = op_block;
-    q_rem_valid = rem_queue;
-  end
-
   tkv_free_queue u_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_clear),
-      .i_pop_n      (pop_n),
-      .i_ins_valid  (q_ins_valid),
-      .i_ins_block  (q_ins_block),
-      .i_rem_valid  (q_rem_valid),
-      .i_rem_block  (op_block),
+      .i_pop_n      (i_upd.valid ? '0 : i_pop_n),
+      .i_ins_valid  (ins_queue && quiet),
+      .i_rem_valid  (rem_queue && quiet),
+      .i_op_block   (op_block),
+      .o_op_within  (queue_within),
       .i_app_valid  (q_app_valid),
       .i_app_block  (q_app_block),
       .o_block      (queue_block),
@@ -575,29 +512,20 @@ module tkv_free_map
   );
 
   // Blocks outside the queue
+  // One block can enter and up to two can leave in a cycle (a remove from the
+  // bitmap next to a drain), so the change is a small signed step added once.
+  logic [2:0] rest_step;
+
   always_comb begin
-    rest_nxt = rest_r;
-    if (ins_stage || ins_map) begin
-      rest_nxt = rest_nxt + 1'b1;
-    end
-    if (ev_stage || ev_map) begin
-      rest_nxt = rest_nxt + 1'b1;
-    end
-    if (rem_stage || rem_map) begin
-      rest_nxt = rest_nxt - 1'b1;
-    end
-    if (drain) begin
-      rest_nxt = rest_nxt - 1'b1;
-    end
-    if (i_clear) begin
-      rest_nxt = '0;
-    end
+    rest_step = 3'(ins_stage || ins_map || ev_stage || ev_map) - 3'(rem_stage || rem_map)
+        - 3'(drain);
+    rest_nxt = i_clear ? '0 : rest_r + {{(TKV_FREE_W - 3) {rest_step[2]}}, rest_step};
   end
 
   // Probe answer
-  // The probed block cannot change place or state in the probe's own cycle
-  // except by moving between the sources checked here, so the answer combines
-  // the registers at the probe with the word read in the same cycle.
+  // The answer includes the update of the probe's own cycle. Any other change
+  // in that cycle only moves a block between the places checked here, so the
+  // registers at the probe and the word read in the same cycle cover it.
   logic probe_queue;
   logic probe_stage;
   logic probe_take;
@@ -615,43 +543,32 @@ module tkv_free_map
         stage_bits_r[bit_of(i_probe_block)];
     probe_take = load_commit && (take_word_r == word_of(i_probe_block)) &&
         leaf_rd_data[bit_of(i_probe_block)];
-    probe_insert = 1'b0;
-    probe_remove = 1'b0;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      if (pb_valid_r[i] && (pb_block_r[i] == i_probe_block)) begin
-        probe_insert = probe_insert || (pb_kind_r[i] == UPD_INSERT);
-        probe_remove = probe_remove || (pb_kind_r[i] == UPD_REMOVE);
-      end
-    end
-    if (exec_valid_r && (exec_block_r == i_probe_block)) begin
-      probe_insert = probe_insert || (exec_kind_r == UPD_INSERT);
-      probe_remove = probe_remove || (exec_kind_r == UPD_REMOVE);
-    end
+    probe_insert = pending_probe_insert;
+    probe_remove = pending_probe_remove;
     if (direct_valid_r && (direct_block_r == i_probe_block)) begin
       probe_insert = probe_insert || (direct_kind_r == UPD_INSERT);
       probe_remove = probe_remove || (direct_kind_r == UPD_REMOVE);
     end
   end
 
-  assign o_probe_free = probe_hit_r
-      || ((leaf_rd_data[probe_bit_r] || probe_take_r) && !probe_removed_r);
+  always_comb begin
+    if (probe_upd_r) begin
+      o_probe_free = probe_upd_free_r;
+    end else begin
+      o_probe_free = probe_hit_r
+          || ((leaf_rd_data[probe_bit_r] || probe_take_r) && !probe_removed_r);
+    end
+  end
 
   // Busy and idle
-  pb_count_t pb_count_nxt;
-
   always_comb begin
-    pb_count_nxt = '0;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      pb_count_nxt = pb_count_nxt + pb_count_t'(pb_valid_nxt[i]);
-    end
     clearing_nxt = i_clear || (clearing_r && (leaf_busy || levels_busy));
-    busy_nxt = clearing_nxt || (pb_count_nxt > pb_count_t'(PB_DEPTH - PB_HEADROOM));
+    busy_nxt = clearing_nxt || pending_high;
   end
 
   assign o_busy = busy_r || leaf_busy || levels_busy;
-  assign o_idle = quiet && walk_idle && (stage_r == S_EMPTY) && (pb_valid_r == '0)
-      && !exec_valid_r && !direct_valid_r && !levels_pending
-      && ((queue_count == qcount_t'(QDEPTH)) || (rest_r == '0));
+  assign o_idle = quiet && walk_idle && (stage_r == S_EMPTY) && pending_empty && !direct_valid_r
+      && !levels_pending && (!queue_room || (rest_r == '0));
 
   assign o_queue_block = queue_block;
   assign o_queue_count = queue_count;
@@ -664,8 +581,6 @@ module tkv_free_map
       rest_r <= '0;
       loading_r <= 1'b0;
       stage_r <= S_EMPTY;
-      pb_valid_r <= '0;
-      exec_valid_r <= 1'b0;
       direct_valid_r <= 1'b0;
       probe_valid_r <= 1'b0;
       cache_valid_r <= 1'b0;
@@ -675,9 +590,7 @@ module tkv_free_map
       rest_r <= rest_nxt;
       loading_r <= take_start;
       stage_r <= stage_nxt;
-      pb_valid_r <= quiet ? pb_valid_nxt : '0;
-      exec_valid_r <= exec_valid_nxt && quiet;
-      direct_valid_r <= direct_valid_nxt;
+      direct_valid_r <= direct_valid_nxt && quiet;
       probe_valid_r <= i_probe_valid && quiet;
       cache_valid_r <= probe_valid_r && quiet;
     end
@@ -687,18 +600,16 @@ module tkv_free_map
     take_word_r <= candidate;
     stage_word_r <= stage_word_nxt;
     stage_bits_r <= stage_bits_nxt;
-    pb_kind_r <= pb_kind_nxt;
-    pb_block_r <= pb_block_nxt;
-    exec_kind_r <= exec_kind_nxt;
-    exec_block_r <= exec_block_nxt;
-    direct_kind_r <= direct_kind_nxt;
-    direct_block_r <= direct_block_nxt;
+    direct_kind_r <= map_kind;
+    direct_block_r <= map_block;
     direct_data_r <= direct_data_nxt;
     probe_word_r <= word_of(i_probe_block);
     probe_bit_r <= bit_of(i_probe_block);
     probe_hit_r <= probe_queue || probe_stage || probe_insert;
     probe_take_r <= probe_take;
     probe_removed_r <= probe_remove;
+    probe_upd_r <= i_upd.valid && (i_upd.block == i_probe_block);
+    probe_upd_free_r <= (i_upd.kind == UPD_INSERT);
     cache_word_r <= probe_word_r;
     cache_data_r <= (leaf_wr_en && (leaf_wr_addr == probe_word_r)) ? leaf_wr_data : leaf_rd_data;
   end
@@ -711,19 +622,7 @@ module tkv_free_map
     $error("NUM_PAGES must be at least 4096");
   end
 
-  logic [PB_COUNT_W-1:0] pb_count;
-  logic                  stage_above;
-
-  always_comb begin
-    pb_count = '0;
-    for (int i = 0; i < PB_DEPTH; i++) begin
-      pb_count = pb_count + PB_COUNT_W'(pb_valid_r[i]);
-    end
-    stage_above = (stage_r != S_DRAIN) || (stage_bits_r == '0) || (queue_count == '0)
-        || (queue_block[qindex_t'(queue_count-1'b1)]
-            < block_at(stage_word_r, first_set(stage_bits_r)));
-  end
-
+  // Micro-op rules
   a_one_x1_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_probe_valid |-> ((i_pop_n == '0) && !i_tail_valid))
@@ -738,40 +637,14 @@ module tkv_free_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcount_t'(i_pop_n) <= queue_count)
   else $error("pop of %0d with %0d queue entries", i_pop_n, queue_count);
 
-  a_probe_other_word :
+  a_tail_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_probe_valid && i_upd.valid) |-> (word_of(
-      i_probe_block
-  ) != word_of(
-      i_upd.block
-  )))
-  else $error("update and probe on one leaf word in one cycle");
-
-  logic queued_after_pop;
-
-  always_comb begin
-    queued_after_pop = 1'b0;
-    for (int i = 0; i < QDEPTH; i++) begin
-      if ((qcount_t'(i) >= qcount_t'(pop_n)) && (qcount_t'(i) < queue_count)
-          && (queue_block[i] == op_block)) begin
-        queued_after_pop = 1'b1;
-      end
-    end
-  end
-
-  a_insert_not_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_insert |-> !queued_after_pop)
-  else $error("insert of block %0d that is already queued", op_block);
-
-  a_one_leaf_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {exec_valid_r, load_commit, direct_valid_r}
-  ))
-  else $error("two leaf writes in one cycle");
+      i_tail_valid |-> ((qcount_t'(i_pop_n) == queue_count) && queue_room && (rest_r == '0)))
+  else $error("split tail into a map that its pop does not empty");
 
   a_block_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (op_insert || op_remove) |-> (32'(op_block) < NUM_BLOCKS))
+      i_upd.valid |-> (32'(op_block) < NUM_BLOCKS))
   else $error("block %0d beyond the map", op_block);
 
   a_no_op_in_clear :
@@ -780,32 +653,148 @@ module tkv_free_map
           || (i_pop_n != '0)))
   else $error("micro-op during a clear");
 
-  a_pb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enqueue |-> (pb_free_slot != '0))
-  else $error("pending buffer overflow");
+  a_one_leaf_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {exec_valid, load_commit, direct_valid_r}
+  ))
+  else $error("two leaf writes in one cycle");
 
-  // Pending inserts are bitmap blocks, so they sit above every queue entry
-  logic pending_above;
+  // Reference set of free blocks
+  // We keep one bit per block from the micro-ops alone and check the map's
+  // places against it. The bitmap itself is only seen through probe reads.
+  localparam int unsigned BLOCK_AW = (NUM_BLOCKS > 1) ? $clog2(NUM_BLOCKS) : 1;
 
-  always_comb begin
-    pending_above = 1'b1;
-    if (queue_count != '0) begin
-      for (int i = 0; i < PB_DEPTH; i++) begin
-        if (pb_valid_r[i] && (pb_kind_r[i] == UPD_INSERT)
-            && !(queue_block[qindex_t'(queue_count-1'b1)] < pb_block_r[i])) begin
-          pending_above = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [BLOCK_AW-1:0] index_of(block_t block);
+    return BLOCK_AW'(block);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic shadow_r[NUM_BLOCKS];
+  rest_t shadow_count_r;
+  logic place_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    place_hit_r <= probe_queue || (probe_stage && !write_back) || probe_take;
+  end
+
+  logic shadow_valid_r;
+  logic expect_free_r;
+  logic expect_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= 1'b0;
+      expect_valid_r <= 1'b0;
+    end else begin
+      expect_valid_r <= i_probe_valid && quiet && shadow_valid_r;
+      if (i_probe_valid) begin
+        expect_free_r <= (i_upd.valid && (i_upd.block == i_probe_block)) ? upd_insert
+            : shadow_r[index_of(i_probe_block)];
+      end
+      if (i_clear) begin
+        shadow_valid_r <= 1'b1;
+        shadow_count_r <= '0;
+        for (int b = 0; b < NUM_BLOCKS; b++) begin
+          shadow_r[b] <= 1'b0;
         end
-      end
-      if (exec_valid_r && (exec_kind_r == UPD_INSERT)
-          && !(queue_block[qindex_t'(queue_count-1'b1)] < exec_block_r)) begin
-        pending_above = 1'b0;
-      end
-      if (direct_valid_r && (direct_kind_r == UPD_INSERT)
-          && !(queue_block[qindex_t'(queue_count-1'b1)] < direct_block_r)) begin
-        pending_above = 1'b0;
+      end else if (shadow_valid_r) begin
+        if (i_upd.valid) begin
+          shadow_r[index_of(op_block)] <= upd_insert;
+          shadow_count_r <= upd_insert ? shadow_count_r + 1'b1 : shadow_count_r - 1'b1;
+        end else begin
+          for (int i = 0; i < QDEPTH; i++) begin
+            if (qcount_t'(i) < qcount_t'(i_pop_n)) begin
+              shadow_r[index_of(queue_block[i])] <= 1'b0;
+            end
+          end
+          if (i_tail_valid) begin
+            shadow_r[index_of(i_tail_block)] <= 1'b1;
+          end
+          shadow_count_r <= shadow_count_r - rest_t'(i_pop_n) + rest_t'(i_tail_valid);
+        end
       end
     end
   end
+
+  logic queue_all_free;
+  logic queue_not_staged;
+  logic stage_above;
+  logic pending_above;
+  logic pending_off_stage;
+
+  always_comb begin
+    queue_all_free   = 1'b1;
+    queue_not_staged = 1'b1;
+    for (int i = 0; i < QDEPTH; i++) begin
+      if (qcount_t'(i) < queue_count) begin
+        if (!shadow_r[index_of(queue_block[i])]) begin
+          queue_all_free = 1'b0;
+        end
+        if ((stage_r != S_EMPTY) && (word_of(
+                queue_block[i]
+            ) == stage_word_r) && stage_bits_r[bit_of(
+                queue_block[i]
+            )]) begin
+          queue_not_staged = 1'b0;
+        end
+      end
+    end
+
+    stage_above = (stage_r == S_EMPTY) || (stage_bits_r == '0) || (queue_count == '0)
+        || (queue_block[qindex_t'(queue_count-1'b1)]
+            < block_at(stage_word_r, first_set(stage_bits_r)));
+
+    pending_above = 1'b1;
+    pending_off_stage = 1'b1;
+    for (int i = 0; i < PB_DEPTH; i++) begin
+      if (u_pending.valid_r[i] && (u_pending.kind_r[i] == UPD_INSERT) && (queue_count != '0)
+          && !(queue_block[qindex_t'(queue_count-1'b1)] < u_pending.block_r[i])) begin
+        pending_above = 1'b0;
+      end
+      if (u_pending.valid_r[i] && (stage_r != S_EMPTY) && (word_of(
+              u_pending.block_r[i]
+          ) == stage_word_r)) begin
+        pending_off_stage = 1'b0;
+      end
+    end
+    if ((queue_count != '0) && exec_valid && (exec_kind == UPD_INSERT)
+        && !(queue_block[qindex_t'(queue_count-1'b1)] < exec_block)) begin
+      pending_above = 1'b0;
+    end
+    if ((queue_count != '0) && direct_valid_r && (direct_kind_r == UPD_INSERT)
+        && !(queue_block[qindex_t'(queue_count-1'b1)] < direct_block_r)) begin
+      pending_above = 1'b0;
+    end
+  end
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_valid_r |-> (shadow_count_r == rest_t'(queue_count) + rest_r))
+  else $error("map holds %0d blocks, queue %0d plus rest %0d", shadow_count_r, queue_count, rest_r);
+
+  a_probe_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) expect_valid_r |-> (o_probe_free
+      == expect_free_r))
+  else $error("probe answered %0d, the map's own free set says %0d", o_probe_free, expect_free_r);
+
+  a_queue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid_r |-> queue_all_free)
+  else $error("queue entry that is not free");
+
+  a_queue_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_not_staged)
+  else $error("block both queued and staged");
+
+  a_pending_off_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_off_stage)
+  else $error("pending bit operation on the staged word");
+
+  a_probe_one_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (probe_valid_r && !probe_upd_r) |-> !(leaf_rd_data[probe_bit_r] && place_hit_r
+          && !probe_removed_r))
+  else $error("probed block both in the bitmap and queued, staged or pending");
 
   a_pending_above_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_above)
@@ -821,16 +810,10 @@ module tkv_free_map
   else $error("staged blocks with an empty rest count");
 
   a_remove_from_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rem_stage |-> stage_bits_op_had(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rem_stage |-> stage_base[bit_of(
       op_block
-  ))
+  )])
   else $error("remove of block %0d that is not staged", op_block);
-
-  function automatic logic stage_bits_op_had(block_t block);
-    word_t staged;
-    staged = load_commit ? loaded_bits : stage_bits_r;
-    return staged[bit_of(block)];
-  endfunction
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Sorted queue of the lowest free blocks of one order
 //
-// The queue shifts out a pop from the front, then takes one sorted insert or
-// one remove, then one append at the back, all in one cycle. The caller picks
-// the operations so that the queue stays sorted and never overflows, except
-// that an insert into a full queue pushes the last entry out on o_evict_block.
+// In one cycle the queue either pops up to 16 entries from the front or takes
+// one sorted insert or remove, never both, because a pop and an update never
+// meet on one map. The refill append goes to the back in a cycle without an
+// insert or remove, ahead of the pop of the same cycle. An insert into a full
+// queue pushes the last entry out on o_evict_block.
 module tkv_free_queue
   import tkv_pkg::*;
 (
@@ -12,9 +13,9 @@ module tkv_free_queue
     input  logic                          i_clear,
     input  count_t                        i_pop_n,
     input  logic                          i_ins_valid,
-    input  block_t                        i_ins_block,
     input  logic                          i_rem_valid,
-    input  block_t                        i_rem_block,
+    input  block_t                        i_op_block,
+    output logic                          o_op_within,
     input  logic                          i_app_valid,
     input  block_t                        i_app_block,
     output block_t  [TKV_QUEUE_DEPTH-1:0] o_block,
@@ -24,77 +25,98 @@ module tkv_free_queue
 );
 
   localparam int unsigned DEPTH = TKV_QUEUE_DEPTH;
+  localparam int unsigned SHIFT_STEPS = $clog2(DEPTH);
 
-  block_t  [DEPTH-1:0] entry_r;
-  block_t  [DEPTH-1:0] entry_nxt;
-  qcount_t             count_r;
-  qcount_t             count_nxt;
+  typedef block_t [DEPTH-1:0] entries_t;
 
-  // Pop
-  block_t  [DEPTH-1:0] popped;
-  qcount_t             popped_count;
+  entries_t             entry_r;
+  entries_t             entry_nxt;
+  qcount_t              count_r;
+  qcount_t              count_nxt;
+  logic     [DEPTH-1:0] valid;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      popped[i] = entry_r[i];
-      for (int n = 1; n <= DEPTH; n++) begin
-        if (i_pop_n == count_t'(n)) begin
-          popped[i] = (i + n < DEPTH) ? entry_r[(i+n)%DEPTH] : entry_r[i];
-        end
-      end
+      valid[i] = qcount_t'(i) < count_r;
     end
-    popped_count = count_r - qcount_t'(i_pop_n);
   end
 
-  // Insert or remove
-  block_t  [DEPTH-1:0] shifted;
-  qcount_t             shifted_count;
-  logic    [DEPTH-1:0] below;
+  // Entries below the update block
+  logic [DEPTH-1:0] below;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      below[i] = (qcount_t'(i) < popped_count)
-          && (popped[i] < (i_ins_valid ? i_ins_block : i_rem_block));
+      below[i] = valid[i] && (entry_r[i] < i_op_block);
     end
+    o_op_within = |(valid & ~below);
+  end
 
-    shifted = popped;
-    shifted_count = popped_count;
-    o_evict_valid = 1'b0;
-    o_evict_block = popped[DEPTH-1];
+  // Sorted insert
+  entries_t inserted;
 
-    if (i_ins_valid) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (!below[i]) begin
-          shifted[i] = ((i == 0) || below[(i+DEPTH-1)%DEPTH]) ? i_ins_block
-              : popped[(i+DEPTH-1)%DEPTH];
-        end
-      end
-      if (popped_count == qcount_t'(DEPTH)) begin
-        o_evict_valid = 1'b1;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (below[i]) begin
+        inserted[i] = entry_r[i];
+      end else if ((i == 0) || below[(i+DEPTH-1)%DEPTH]) begin
+        inserted[i] = i_op_block;
       end else begin
-        shifted_count = popped_count + 1'b1;
+        inserted[i] = entry_r[(i+DEPTH-1)%DEPTH];
       end
-    end else if (i_rem_valid) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (!below[i]) begin
-          shifted[i] = (i + 1 < DEPTH) ? popped[(i+1)%DEPTH] : popped[i];
-        end
-      end
-      shifted_count = popped_count - 1'b1;
     end
   end
 
-  // Append
-  always_comb begin
-    entry_nxt = shifted;
-    count_nxt = shifted_count;
-    if (i_app_valid) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (shifted_count == qcount_t'(i)) begin
-          entry_nxt[i] = i_app_block;
+  // Append, then shift down
+  // A pop runs through a log shifter, and a remove moves the entries from its
+  // own position by one in the shifter's first step. The fifth bit of the pop
+  // count only occurs with a full pop, which leaves no valid entry, so the
+  // shifter ignores it.
+  function automatic entries_t shift_down(entries_t data, logic [DEPTH-1:0] first_step,
+                                          count_t pop_n);
+    entries_t shifted;
+    shifted = data;
+    for (int i = 0; i + 1 < DEPTH; i++) begin
+      if (first_step[i]) begin
+        shifted[i] = shifted[i+1];
+      end
+    end
+    for (int s = 1; s < SHIFT_STEPS; s++) begin
+      for (int i = 0; i + (1 << s) < DEPTH; i++) begin
+        if (pop_n[s]) begin
+          shifted[i] = shifted[i+(1<<s)];
         end
       end
-      count_nxt = shifted_count + 1'b1;
+    end
+    return shifted;
+  endfunction
+
+  entries_t             appended;
+  logic     [DEPTH-1:0] first_step;
+  entries_t             shifted;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      appended[i]   = (i_app_valid && (count_r == qcount_t'(i))) ? i_app_block : entry_r[i];
+      first_step[i] = i_pop_n[0] || (i_rem_valid && !below[i]);
+    end
+    shifted = shift_down(appended, first_step, i_pop_n);
+  end
+
+  // Next state
+  logic full;
+
+  assign full          = (count_r == qcount_t'(DEPTH));
+  assign o_evict_valid = i_ins_valid && full;
+  assign o_evict_block = entry_r[DEPTH-1];
+
+  always_comb begin
+    entry_nxt = i_ins_valid ? inserted : shifted;
+    if (i_ins_valid) begin
+      count_nxt = full ? count_r : count_r + 1'b1;
+    end else if (i_rem_valid) begin
+      count_nxt = count_r - 1'b1;
+    end else begin
+      count_nxt = count_r - qcount_t'(i_pop_n) + qcount_t'(i_app_valid);
     end
     if (i_clear) begin
       count_nxt = '0;
@@ -118,12 +140,17 @@ module tkv_free_queue
 
 `ifndef SYNTHESIS
   logic sorted;
+  logic rem_found;
 
   always_comb begin
     sorted = 1'b1;
-    for (int i = 0; i + 1 < DEPTH; i++) begin
-      if ((qcount_t'(i + 1) < count_r) && !(entry_r[i] < entry_r[i+1])) begin
+    rem_found = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((i + 1 < DEPTH) && valid[(i+1)%DEPTH] && !(entry_r[i] < entry_r[(i+1)%DEPTH])) begin
         sorted = 1'b0;
+      end
+      if (valid[i] && (entry_r[i] == i_op_block)) begin
+        rem_found = 1'b1;
       end
     end
   end
@@ -144,14 +171,30 @@ module tkv_free_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ins_valid && i_rem_valid))
   else $error("insert and remove in one cycle");
 
-  a_append_room :
+  a_no_pop_with_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_app_valid |-> (shifted_count < qcount_t'(DEPTH)))
+      (i_ins_valid || i_rem_valid) |-> ((i_pop_n == '0) && !i_app_valid))
+  else $error("pop or append together with an insert or remove");
+
+  a_insert_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins_valid |-> !rem_found)
+  else $error("insert of block %0d that is already queued", i_op_block);
+
+  a_insert_full_below :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ins_valid && full) |-> o_op_within)
+  else $error("insert into a full queue above its last entry");
+
+  a_remove_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rem_valid |-> rem_found)
+  else $error("remove of block %0d that is not queued", i_op_block);
+
+  a_append_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> !full)
   else $error("append to a full queue");
 
   a_append_above :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_app_valid && (shifted_count != '0)) |-> (shifted[shifted_count-1] < i_app_block))
+      (i_app_valid && (count_r != qcount_t'(i_pop_n))) |-> (entry_r[count_r-1] < i_app_block))
   else $error("append below the last entry");
 `endif
 

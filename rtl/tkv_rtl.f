@@ -5,6 +5,7 @@ tkv_bank_ram.sv
 tkv_fifo.sv
 tkv_rr_arb.sv
 tkv_free_queue.sv
+tkv_free_pending.sv
 tkv_free_levels.sv
 tkv_refill_walker.sv
 tkv_free_map.sv

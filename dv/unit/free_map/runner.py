@@ -17,6 +17,7 @@ SOURCES = [
     "tkv_ram.sv",
     "tkv_bank_ram.sv",
     "tkv_free_queue.sv",
+    "tkv_free_pending.sv",
     "tkv_free_levels.sv",
     "tkv_refill_walker.sv",
     "tkv_free_map.sv",

@@ -123,15 +123,18 @@ class MapHarness:
             f"free blocks are {expected}, last ops {list(self.history)}"
         )
 
-    async def tick(self, pop=0, tail=None, probe=None, upd=None, clear=False):
-        """Apply one cycle of micro-ops at the next rising edge, then check."""
-        if pop or tail is not None or probe is not None or upd is not None:
+    async def tick(self, pop=0, tail=None, probe=None, upd=None, clear=False, fired=False):
+        """Apply one cycle of micro-ops at the next rising edge, then check.
+
+        An update of a free whose probe was already issued (fired) is never
+        held back, because a busy map only stops operations that have not
+        fired yet.
+        """
+        if pop or tail is not None or probe is not None or (upd is not None and not fired):
             assert self.may_issue, "testbench issued an op while the map was busy"
         assert pop <= self.count
         assert not (upd is not None and (pop or tail is not None))
         assert not (probe is not None and (pop or tail is not None))
-        if upd is not None and probe is not None:
-            assert (upd[1] >> WORD_BITS) != (probe >> WORD_BITS)
 
         self.history.append((self.cycle + 1, pop, tail, probe, upd, clear, self.count))
         self.drive_idle()
@@ -296,31 +299,27 @@ class MapHarness:
             if upd is None and choice < pop_weight:
                 pop = self.rng.randrange(0, self.count + 1)
                 tail = None
-                if self.rng.random() < 0.3:
-                    for _ in range(24):
-                        candidate = self.rng.randrange(self.num_blocks)
-                        popped = set(self.model.blocks[:pop])
-                        if candidate not in self.model or candidate in popped:
-                            tail = candidate
-                            break
+                # A split tail only lands in an order that its own pop empties
+                if self.count == len(self.model) and self.rng.random() < 0.3:
+                    pop = self.count
+                    tail = self.rng.randrange(self.num_blocks)
                 await self.tick(pop=pop, tail=tail)
                 continue
             probe = None
             if choice < pop_weight + 0.35:
                 probe = self.random_probe()
-                if upd is not None and (upd[1] >> WORD_BITS) == (probe >> WORD_BITS):
-                    probe = None
-                if probe is not None and self.rng.random() < 0.5:
+                if upd is not None and self.rng.random() < 0.5:
+                    # Same word as the update of this cycle
+                    probe = ((upd[1] >> WORD_BITS) << WORD_BITS) | self.rng.randrange(1 << WORD_BITS)
+                    probe = min(probe, self.num_blocks - 1)
+                if self.rng.random() < 0.5:
                     if probe in self.model:
                         lockstep[self.cycle + 3] = (UPD_REMOVE, probe)
                     else:
                         lockstep[self.cycle + 3] = (UPD_INSERT, probe)
             if upd is None and self.rng.random() < 0.55:
                 upd = self.random_upd()
-                if upd is not None and probe is not None:
-                    if (upd[1] >> WORD_BITS) == (probe >> WORD_BITS):
-                        upd = None
-            await self.tick(probe=probe, upd=upd)
+            await self.tick(probe=probe, upd=upd, fired=pending is not None)
 
     async def measure_refill(self, rounds):
         """Pop 16 from a quiet map and count the cycles until 16 are queued again."""
@@ -478,3 +477,286 @@ async def test_scattered_leaf_1m(dut):
 @cocotb.test()
 async def test_scattered_summary_1m(dut):
     await layout_run(dut, "p1m_o0", 34, 4096, "one free block per summary word")
+
+
+# Back-to-back frees as the coalescing engine sends them
+
+
+class FreeStream:
+    """Frees at one order, each a probe of the buddy in X1 and an update two cycles later.
+
+    The update is decided from the model when it is sent, as the engine does
+    after correcting the probe answer for the older free's update: the buddy
+    is removed if it is free by then, otherwise the block itself is inserted.
+    """
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.updates = {}
+        self.blocks = set()
+
+    @property
+    def in_flight(self):
+        return bool(self.updates)
+
+    def fire(self, block):
+        h = self.harness
+        assert block not in h.model and block not in self.blocks
+        self.updates[h.cycle + 3] = block
+        self.blocks.add(block)
+        return block ^ 1
+
+    def due(self):
+        """Update of the free whose probe went out two cycles before the next edge."""
+        h = self.harness
+        block = self.updates.pop(h.cycle + 1, None)
+        if block is None:
+            return None
+        self.blocks.discard(block)
+        if (block ^ 1) in h.model:
+            return (UPD_REMOVE, block ^ 1)
+        return (UPD_INSERT, block)
+
+    async def step(self, block=None, probe=None, pop=0):
+        """One cycle: the due update, and a new free of block or a bare probe or a pop."""
+        upd = self.due()
+        if block is not None:
+            probe = self.fire(block)
+        await self.harness.tick(probe=probe, upd=upd, pop=pop, fired=True)
+
+    async def finish(self):
+        while self.updates:
+            await self.step()
+
+
+def staged(harness, block):
+    """Whether the block sits in the walker's staging register in the coming cycle,
+    or arrives there in it from a leaf word being loaded."""
+    inst = getattr(harness.dut, f"u_{harness.prefix}")
+    word = block >> WORD_BITS
+    bit = block & ((1 << WORD_BITS) - 1)
+    stage = int(inst.stage_r.value)
+    if stage != 0:
+        return int(inst.stage_word_r.value) == word and bool((int(inst.stage_bits_r.value) >> bit) & 1)
+    if int(inst.loading_r.value) and int(inst.take_word_r.value) == word:
+        return bool((int(inst.leaf_rd_data.value) >> bit) & 1)
+    return False
+
+
+def pending_insert(harness, block):
+    """Whether an insert of the block waits in the pending buffer in the coming cycle."""
+    inst = getattr(harness.dut, f"u_{harness.prefix}")
+    pending = inst.u_pending
+    valid = int(pending.valid_r.value)
+    blocks = int(pending.block_r.value)
+    kinds = int(pending.kind_r.value)
+    for i in range(8):
+        if (valid >> i) & 1 and (blocks >> (BLOCK_W * i)) & ((1 << BLOCK_W) - 1) == block and not (kinds >> i) & 1:
+            return True
+    return False
+
+
+async def drain_all(harness):
+    """Pop every free block, lowest first, and check that the model empties with it."""
+    await harness.settle()
+    while harness.count:
+        await harness.tick(pop=harness.count)
+        await harness.settle()
+    assert len(harness.model) == 0, f"{harness.prefix}: {len(harness.model)} free blocks never reached the queue"
+
+
+async def restart(harness):
+    await harness.clear()
+    harness.model.clear()
+    assert harness.count == 0
+
+
+def focus_block(harness, stream, span_words=3):
+    """A block that is not free or in flight, near the queue's last entry."""
+    h = harness
+    if h.model.blocks and h.rng.random() < 0.8:
+        edge = h.model.blocks[min(h.count, len(h.model)) - 1] >> WORD_BITS
+        lo = max(0, (edge - 1) << WORD_BITS)
+        hi = min(h.num_blocks, lo + (span_words << WORD_BITS))
+    else:
+        lo, hi = 0, h.num_blocks
+    for _ in range(24):
+        block = h.rng.randrange(lo, hi)
+        if block not in h.model and block not in stream.blocks:
+            return block
+    return None
+
+
+async def engine_traffic(harness, cycles, rate=0.8, pop_rate=0.05):
+    """Frees back to back on a few words around the queue's end, with pops between bursts."""
+    h = harness
+    stream = FreeStream(h)
+    same_word = 0
+    for _ in range(cycles):
+        due = stream.updates.get(h.cycle + 1)
+        if not stream.in_flight and h.count and h.may_issue and h.rng.random() < pop_rate:
+            await stream.step(pop=h.rng.randrange(1, h.count + 1))
+            continue
+        block = None
+        if h.may_issue and h.rng.random() < rate:
+            block = focus_block(h, stream)
+        if block is not None and due is not None and (block >> WORD_BITS) == (due >> WORD_BITS):
+            same_word += 1
+        await stream.step(block=block)
+    await stream.finish()
+    return same_word
+
+
+@cocotb.test()
+async def test_back_to_back_frees_16k(dut):
+    """Engine-timed frees, probes and updates on shared words in the same and consecutive cycles."""
+    h = await start(dut, "p16k_o0", 41)
+    rng = random.Random(41)
+    await h.load(rng.sample(range(h.num_blocks), 400))
+    await h.settle()
+    same = 0
+    for _ in range(4):
+        same += await engine_traffic(h, 1500)
+        await h.settle()
+    dut._log.info("p16k_o0: %d frees probed a word in the cycle of an update to it", same)
+    assert same > 100
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_back_to_back_frees_4k_order3(dut):
+    h = await start(dut, "p4k_o3", 42)
+    rng = random.Random(42)
+    await h.load(rng.sample(range(h.num_blocks), 60))
+    for _ in range(3):
+        await engine_traffic(h, 1200, pop_rate=0.1)
+        await h.settle()
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_back_to_back_frees_1m(dut):
+    h = await start(dut, "p1m_o0", 43)
+    rng = random.Random(43)
+    await h.load(rng.sample(range(h.num_blocks), 300))
+    await h.settle()
+    await engine_traffic(h, 2000)
+    await h.settle()
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_eviction_race(dut):
+    """Order-0 queue full with 20001 last, page 11 live. The free of 10 evicts 20001 while
+    a younger free of 20000 probes 20001 and then removes it, at every gap from 1 to 8."""
+    h = await start(dut, "p1m_o0", 51)
+    pending_seen = 0
+    for gap in range(1, 9):
+        for busy_port in (False, True):
+            await restart(h)
+            await h.load([1000 * i for i in range(1, 16)] + [20001, 30000, 40000])
+            await h.settle()
+            assert h.queue[-1] == 20001
+            stream = FreeStream(h)
+            for t in range(gap + 3):
+                block = 10 if t == 0 else 20000 if t == gap else None
+                probe = None
+                if block is None and busy_port:
+                    # Probes of a failed free keep the leaf port busy
+                    probe = 50001
+                if block == 20000 and pending_insert(h, 20001):
+                    pending_seen += 1
+                await stream.step(block=block, probe=probe)
+            await stream.finish()
+            assert 20001 not in h.model
+            await drain_all(h)
+    dut._log.info("eviction race: 20001 waited in the pending buffer at %d of 16 probes", pending_seen)
+    assert pending_seen > 0
+
+
+async def staging_trials(harness, layout, pop, frees, delays, watch=None):
+    """Load the layout, pop to start a refill, then after each delay run the frees.
+
+    A delay of None starts the frees as soon as the watched block is staged.
+    Returns how many trials had the watched block staged or loading when the
+    first free was probed (watch None, the first free's buddy) or in any
+    cycle of the frees (a given watch block).
+    """
+    h = harness
+    staged_hits = 0
+    for delay in delays:
+        await restart(h)
+        await h.load(layout)
+        await h.settle()
+        await h.tick(pop=pop)
+        target = frees[0][1] ^ 1 if watch is None else watch
+        if delay is None:
+            # Time the frees off the staging register itself
+            for _ in range(60):
+                if staged(h, target):
+                    break
+                await h.tick()
+        else:
+            for _ in range(delay):
+                await h.tick()
+        stream = FreeStream(h)
+        seen = False
+        last = max(offset for offset, _ in frees)
+        for t in range(last + 3):
+            block = None
+            for offset, candidate in frees:
+                if offset == t and candidate not in h.model:
+                    block = candidate
+            if (t == 0 or watch is not None) and staged(h, target):
+                seen = True
+            await stream.step(block=block)
+        await stream.finish()
+        staged_hits += int(seen)
+        await drain_all(h)
+    return staged_hits
+
+
+@cocotb.test()
+async def test_staged_buddy_merges(dut):
+    """41 staged while 40 is freed: the probe must find 41, and the remove must take it."""
+    h = await start(dut, "p16k_o0", 52)
+    layout = list(range(2, 34, 2)) + [41, 43, 45, 47, 300, 301]
+    delays = [None] + list(range(0, 24))
+    hits = await staging_trials(h, layout, pop=2, frees=[(0, 40)], delays=delays)
+    hits += await staging_trials(h, layout, pop=1, frees=[(0, 40)], delays=delays)
+    hits += await staging_trials(h, layout, pop=1, frees=[(0, 40), (1, 44)], delays=delays)
+    dut._log.info("staged buddy: buddy staged at the probe in %d trials", hits)
+    assert hits > 0
+
+
+@cocotb.test()
+async def test_insert_below_staged(dut):
+    """Queue ends at 30, 41 staged, 34 freed with 35 live: 34 must leave the queue before 41."""
+    h = await start(dut, "p16k_o0", 53)
+    layout = list(range(15, 31)) + [41, 43, 45, 200, 201]
+    delays = [None] + list(range(0, 24))
+    hits = await staging_trials(h, layout, pop=1, frees=[(0, 42), (1, 34)], delays=delays)
+    hits += await staging_trials(h, layout, pop=2, frees=[(0, 34)], delays=delays, watch=41)
+    # An insert into a word below the one being fetched or staged
+    layout = list(range(15, 31)) + [100, 103, 105, 300]
+    hits += await staging_trials(h, layout, pop=2, frees=[(0, 102), (1, 34), (2, 36)], delays=delays)
+    dut._log.info("insert below staging: buddy staged at the probe in %d trials", hits)
+    assert hits > 0
+
+
+@cocotb.test()
+async def test_free_into_empty_bitmap(dut):
+    """A free into an order whose queue has room and whose bitmap is empty is queued at once."""
+    h = await start(dut, "p16k_o0", 54)
+    for layout in ([], [5], list(range(100, 110)), list(range(200, 215))):
+        await restart(h)
+        await h.load(layout)
+        await h.settle()
+        stream = FreeStream(h)
+        block = 4000 if 4000 not in layout else 4002
+        await stream.step(block=block)
+        await stream.step()
+        await stream.step()
+        # The update was applied at the last edge, so the queue holds it now
+        assert block in h.queue, f"block {block} not queued one cycle after its update, queue {h.queue}"
+        await drain_all(h)

@@ -1,0 +1,200 @@
+// Pending bitmap operations of one free map
+//
+// A bit operation whose leaf word was not read by a probe two cycles earlier
+// waits here for a read-modify-write slot on the leaf port. A remove that
+// meets a pending insert of the same block cancels both, so an evicted block
+// that has not reached the bitmap yet is still free state. Entries start their
+// read-modify-write lowest slot first, one per granted cycle.
+module tkv_free_pending
+  import tkv_pkg::*;
+#(
+    parameter int unsigned DEPTH    = 8,
+    parameter int unsigned HEADROOM = 5
+) (
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  logic   i_quiet,
+    input  logic   i_op_valid,
+    input  upd_e   i_op_kind,
+    input  block_t i_op_block,
+    input  logic   i_op_cached,
+    output logic   o_direct,
+    input  logic   i_exec_ok,
+    output logic   o_exec_start,
+    output block_t o_exec_next_block,
+    output logic   o_exec_valid,
+    output upd_e   o_exec_kind,
+    output block_t o_exec_block,
+    input  block_t i_probe_block,
+    output logic   o_probe_insert,
+    output logic   o_probe_remove,
+    output logic   o_insert_pending,
+    output logic   o_empty,
+    output logic   o_high
+);
+
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  typedef logic [COUNT_W-1:0] pb_count_t;
+
+  logic   [DEPTH-1:0] valid_r;
+  logic   [DEPTH-1:0] valid_nxt;
+  upd_e   [DEPTH-1:0] kind_r;
+  upd_e   [DEPTH-1:0] kind_nxt;
+  block_t [DEPTH-1:0] block_r;
+  block_t [DEPTH-1:0] block_nxt;
+
+  logic               exec_valid_r;
+  upd_e               exec_kind_r;
+  upd_e               exec_kind_nxt;
+  block_t             exec_block_r;
+  block_t             exec_block_nxt;
+
+  // Cancel, direct or enqueue
+  logic   [DEPTH-1:0] cancel_hit;
+  logic   [DEPTH-1:0] free_slot;
+  logic               cancel;
+  logic               enqueue;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      cancel_hit[i] = i_op_valid && valid_r[i] && (block_r[i] == i_op_block)
+          && (kind_r[i] != i_op_kind);
+    end
+    cancel = |cancel_hit;
+    o_direct = i_op_valid && !cancel && i_op_cached;
+    enqueue = i_op_valid && !cancel && !i_op_cached;
+
+    free_slot = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_r[i]) begin
+        free_slot = '0;
+        free_slot[i] = 1'b1;
+      end
+    end
+  end
+
+  // Read-modify-write start
+  logic [DEPTH-1:0] ready;
+  logic [DEPTH-1:0] pick;
+
+  always_comb begin
+    ready = valid_r & ~cancel_hit;
+    pick  = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (ready[i]) begin
+        pick = '0;
+        pick[i] = 1'b1;
+      end
+    end
+    o_exec_start   = i_exec_ok && (|ready);
+
+    exec_block_nxt = exec_block_r;
+    exec_kind_nxt  = exec_kind_r;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (pick[i]) begin
+        exec_block_nxt = block_r[i];
+        exec_kind_nxt  = kind_r[i];
+      end
+    end
+    o_exec_next_block = exec_block_nxt;
+  end
+
+  // Entries
+  always_comb begin
+    valid_nxt = valid_r & ~cancel_hit;
+    if (o_exec_start) begin
+      valid_nxt = valid_nxt & ~pick;
+    end
+    kind_nxt  = kind_r;
+    block_nxt = block_r;
+    if (enqueue) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (free_slot[i]) begin
+          valid_nxt[i] = 1'b1;
+          kind_nxt[i]  = i_op_kind;
+          block_nxt[i] = i_op_block;
+        end
+      end
+    end
+  end
+
+  // Probe lookup
+  always_comb begin
+    o_probe_insert = exec_valid_r && (exec_block_r == i_probe_block) && (exec_kind_r == UPD_INSERT);
+    o_probe_remove = exec_valid_r && (exec_block_r == i_probe_block) && (exec_kind_r == UPD_REMOVE);
+    o_insert_pending = exec_valid_r && (exec_kind_r == UPD_INSERT);
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_r[i] && (block_r[i] == i_probe_block)) begin
+        o_probe_insert = o_probe_insert || (kind_r[i] == UPD_INSERT);
+        o_probe_remove = o_probe_remove || (kind_r[i] == UPD_REMOVE);
+      end
+      if (valid_r[i] && (kind_r[i] == UPD_INSERT)) begin
+        o_insert_pending = 1'b1;
+      end
+    end
+  end
+
+  // Fill level
+  pb_count_t count_nxt;
+
+  always_comb begin
+    count_nxt = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      count_nxt = count_nxt + pb_count_t'(valid_nxt[i]);
+    end
+    o_high  = (count_nxt > pb_count_t'(DEPTH - HEADROOM));
+    o_empty = (valid_r == '0) && !exec_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      exec_valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_quiet ? valid_nxt : '0;
+      exec_valid_r <= o_exec_start && i_quiet;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kind_r <= kind_nxt;
+    block_r <= block_nxt;
+    exec_kind_r <= exec_kind_nxt;
+    exec_block_r <= exec_block_nxt;
+  end
+
+  assign o_exec_valid = exec_valid_r;
+  assign o_exec_kind  = exec_kind_r;
+  assign o_exec_block = exec_block_r;
+
+`ifndef SYNTHESIS
+  if (HEADROOM > DEPTH) begin : g_bad_headroom
+    $error("HEADROOM must not exceed DEPTH");
+  end
+
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enqueue |-> (free_slot != '0))
+  else $error("pending buffer overflow");
+
+  a_one_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cancel_hit))
+  else $error("two pending entries cancelled by one operation");
+
+  logic twin;
+
+  always_comb begin
+    twin = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (enqueue && valid_r[i] && (block_r[i] == i_op_block) && !cancel_hit[i]) begin
+        twin = 1'b1;
+      end
+    end
+  end
+
+  a_no_twin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !twin)
+  else $error("second pending operation of the same kind on block %0d", i_op_block);
+`endif
+
+endmodule
