@@ -127,26 +127,147 @@ Every unit runs on ``i_clk`` with the synchronous active-low reset
 ``i_rst_n``. Widths and structures come from ``tkv_pkg``. Block indices are
 given in the numbering of their own order (``page >> order``).
 
-Storage (``tkv_ram``, ``tkv_bank_ram``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tkv_ram`` is a single-port RAM of 64-bit words with a one-cycle read. It
-maps arrays up to 1,024 bits to flops, arrays up to 4,096 bits to
-``fakeregfile_64x64`` and larger arrays to ``fakeram`` macros of 64-bit width.
-``tkv_bank_ram`` wraps one bank, or two banks split by the low bit of the word
-index when the array is over 4,096 bits. Each bank has a write buffer. A read
-returns the newest data, including a write presented in the same cycle. A
-bank's port serves a read first and drains one buffered write otherwise.
-``i_clear`` zeroes every word and keeps ``o_busy`` high until it is done.
-While reset is asserted the macros stay disabled, because the sweep and
-buffer pointers are unknown until the first reset edge.
+Every bitmap level and order table sits in a ``tkv_bank_ram`` of 64-bit
+words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
+after every write of cycle ``t``, so a read-modify-write can read a word in the
+cycle in which the previous change of the same word is written. ``o_rd_data``
+is only defined in the cycle after a read. ``i_clear`` zeroes every word, and
+no read or write may arrive in the clear cycle or while ``o_busy`` is high
+from it. Nothing relies on initial contents, because the initializer clears
+every RAM after reset.
 
-Above 4,096 bits the wrapper uses ``fakeram_256x64`` or ``fakeram7_128x64``,
-whichever leaves fewer words unused, and stacks macros behind a registered
-row select. ``fakeram7_2048x39`` is not used, because a pair stores 78 bits
-for every 64-bit word. The full-size build holds 252 ``fakeram_256x64``, 6
-``fakeram7_128x64`` and 12 ``fakeregfile_64x64`` (``make elab``), most of them
-in the order-0 to order-2 leaves and tables.
+=============  ====================================================================
+Port           Meaning
+=============  ====================================================================
+``i_clear``    Zero every word. No access in this cycle or while the clear runs
+``o_busy``     Registered. A clear is running, or a write buffer is nearly full
+``o_empty``    No write is waiting in a buffer and no clear is running, so the
+               macro contents are final
+``i_rd_en``    Read ``i_rd_addr``, data in ``o_rd_data`` in the next cycle
+``i_wr_en``    Write ``i_wr_data`` to ``i_wr_addr``, one entry per write port. The
+               highest port wins when two ports write one word
+=============  ====================================================================
+
+The wrapper picks one of three mappings from the array size and the number
+of write ports.
+
+==================  ===========================================  ================  ================
+Mapping             Used for                                     ``o_busy``        Clear takes
+==================  ===========================================  ================  ================
+Flops               Up to 512 bits (8 words)                     Never             The clear cycle
+1R1W register file  Over 512 bits with one write port            During a clear    ``min(DEPTH, M)``
+                                                                                   cycles
+Buffered banks      Over 512 bits with two write ports           Clear or buffer   ``min(B, M)``
+                                                                 near full         cycles
+==================  ===========================================  ================  ================
+
+Here ``M`` is the depth of one macro and ``B`` the depth of one bank. A clear
+writes the same row of every macro in a grid at once.
+
+Flops are written directly and read through a registered address, so the
+write of the read cycle is in the word when it is read out. The register file
+grid uses ``fakeregfile_64x64`` for up to 64 words and ``fakeregfile_128x64``
+above, stacked behind a registered row select. Its read port and write port
+both work every cycle, so no write ever waits. The only hazard is a write to
+the word that is read in the same cycle, for which the macro returns the old
+word, and the wrapper keeps that write in a one-word bypass. With one write
+port neither mapping can overflow, which is why ``o_busy`` only shows a clear.
+
+Areas per bit, from the Liberty areas and the LEF sizes of the platform, set
+the thresholds. The flow places a 2 um halo around every macro.
+
+======================  ===========  ==================  =========================
+Macro                   Area (um2)   With halo (um2)     um2 per bit, bare / halo
+======================  ===========  ==================  =========================
+``fakeregfile_64x64``   229.3        395.5               0.056 / 0.097
+``fakeregfile_128x64``  275.2        464.7               0.034 / 0.057
+``fakeram7_128x64``     344.0        530.0               0.042 / 0.065
+``fakeram_256x64``      688.0        953.1               0.042 / 0.058
+======================  ===========  ==================  =========================
+
+``fakeregfile_128x64`` is the smallest per bit of every 64-bit macro and has
+two ports, so every array of more than 64 words goes on it. A flop bit costs
+about 0.55 um2 with its write and read multiplexers (``DFFHQNx1`` and two
+``AO22x1``), which puts eight words of flops (about 280 um2) between one bare
+``fakeregfile_64x64`` and one with its halo, and sixteen words (about 560 um2)
+above both. The single-port ``fakeram`` macros are therefore not used by any
+array with one write port. ``fakeram7_2048x39`` is not used either, because a
+pair stores 78 bits for every 64-bit word.
+
+Buffered banks
+^^^^^^^^^^^^^^
+
+An array with two write ports cannot use a 1R1W macro, so it goes to
+``tkv_buffered_ram``. No unit of the allocator has such an array today. It is
+split into two banks by the low bit of the word index when it holds more
+than 4,096 bits, and each bank is a grid of ``fakeram7_128x64`` (up to 128
+words) or ``fakeram_256x64``. The bank port schedule is as follows.
+
+1. In every cycle the client presents at most one read and at most one write
+   per port, two writes in all.
+2. A bank's port serves the read of its own bank first. In a cycle without
+   such a read it drains the oldest entry of its write buffer.
+3. A write always enters the buffer of its bank. A write to a word that is
+   already buffered merges into that entry, so a word takes at most one
+   entry. A read compares its address with the buffer and with the writes of
+   its own cycle, and the newest one wins.
+
+A bank therefore gains up to two entries in a cycle in which it is read, and
+loses one in a cycle in which it is not. Reads to one bank on every cycle
+would fill any buffer, so the buffer raises ``o_busy`` one cycle after more
+than ``WB_DEPTH - HEADROOM`` entries are taken (8 and 4 by default). A client
+must then send no more than ``HEADROOM`` further writes to the bank before it
+reads the bank less often. The assertion ``a_wb_no_overflow`` checks that no
+write is ever lost.
+
+Array mapping
+^^^^^^^^^^^^^
+
+The free map of order ``m`` has a leaf of ``(NUM_PAGES >> m) / 64`` words
+(at least one) and as many summary levels as the order-0 map needs to reach
+one word, each 64 times smaller than the level below. The order table of
+order ``m`` has the same size as the leaf. At 2^14 pages there are two
+summary levels and at 2^20 pages three.
+
+At 2^14 pages (two summary levels):
+
+======  ======================================  ==========  ==============
+Order   Leaf, and order table of the same size  Level 1     Level 2       
+======  ======================================  ==========  ==============
+0       256 w, 2 x RF128                        4 w, flops  1 w, flops
+1       128 w, 1 x RF128                        2 w, flops  1 w, flops
+2       64 w, 1 x RF64                          1 w, flops  1 w, flops
+3       32 w, 1 x RF64                          1 w, flops  1 w, flops
+4       16 w, 1 x RF64                          1 w, flops  1 w, flops
+5 to 9  8, 4, 2, 1 and 1 w, flops               1 w, flops  1 w, flops
+======  ======================================  ==========  ==============
+
+At 2^20 pages (three summary levels):
+
+=====  ======================================  ================  ==================
+Order  Leaf, and order table of the same size  Level 1           Levels 2 and 3
+=====  ======================================  ================  ==================
+0      16,384 w, 128 x RF128                   256 w, 2 x RF128  4 w and 1 w, flops
+1      8,192 w, 64 x RF128                     128 w, 1 x RF128  2 w and 1 w, flops
+2      4,096 w, 32 x RF128                     64 w, 1 x RF64    1 w each, flops
+3      2,048 w, 16 x RF128                     32 w, 1 x RF64    1 w each, flops
+4      1,024 w, 8 x RF128                      16 w, 1 x RF64    1 w each, flops
+5      512 w, 4 x RF128                        8 w, flops        1 w each, flops
+6      256 w, 2 x RF128                        4 w, flops        1 w each, flops
+7      128 w, 1 x RF128                        2 w, flops        1 w each, flops
+8      64 w, 1 x RF64                          1 w, flops        1 w each, flops
+9      32 w, 1 x RF64                          1 w, flops        1 w each, flops
+=====  ======================================  ================  ==================
+
+In the table ``w`` is a 64-bit word, RF64 is ``fakeregfile_64x64`` and RF128
+is ``fakeregfile_128x64``. At 2^14 pages the design holds 6
+``fakeregfile_128x64`` and 6 ``fakeregfile_64x64``, and 3,584 bits of
+storage flops. At 2^20 pages it holds 513 ``fakeregfile_128x64`` and 7
+``fakeregfile_64x64``, and 2,560 bits of storage flops. These counts follow
+from the mapping rule and are not taken from a synthesis report.
 
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,12 +1,11 @@
-// Banked RAM of 64-bit words with per-bank write buffers and read forwarding
+// RAM of 64-bit words with a one-cycle read of the newest contents
 //
-// An array over 4,096 bits is split into two banks by the low bit of the word
-// index, otherwise it is one bank. Writes are parked in the write buffer of
-// their bank, and a write to a word that is already buffered merges into its
-// entry. Every cycle a bank's port serves a read if one targets the bank and
-// otherwise drains the oldest buffered write. A read compares its address with
-// the buffer entries and the writes of the same cycle, so it returns the
-// newest contents of the word.
+// Arrays of up to FLOP_MAX_BITS are flops and are written directly. Larger
+// arrays with one write port sit on 1R1W fakeregfile macros, which take the
+// read and the write of every cycle, so only a write to the word being read
+// needs a bypass. Arrays with two write ports go to single-port fakeram banks
+// with write buffers (tkv_buffered_ram), the only mode that can raise o_busy
+// for anything but a clear.
 module tkv_bank_ram
   import tkv_pkg::*;
 #(
@@ -20,6 +19,7 @@ module tkv_bank_ram
     input  logic                             i_rst_n,
     input  logic                             i_clear,
     output logic                             o_busy,
+    output logic                             o_empty,
     input  logic                             i_rd_en,
     input  logic  [  ADDR_W-1:0]             i_rd_addr,
     output word_t                            o_rd_data,
@@ -28,356 +28,152 @@ module tkv_bank_ram
     input  word_t [WR_PORTS-1:0]             i_wr_data
 );
 
-  localparam int unsigned BANK_MAX_BITS = 4096;
-  localparam int unsigned NUM_BANKS = (DEPTH * TKV_WORD_W > BANK_MAX_BITS) ? 2 : 1;
-  localparam int unsigned BANK_BITS = (NUM_BANKS > 1) ? 1 : 0;
-  localparam int unsigned BANK_DEPTH = (DEPTH + NUM_BANKS - 1) / NUM_BANKS;
-  localparam int unsigned ROW_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
-  localparam int unsigned WB_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
-  localparam int unsigned WB_COUNT_W = $clog2(WB_DEPTH + 1);
+  // Eight words of flops, with their write and read multiplexers, take about
+  // as much area as one fakeregfile_64x64 with its placement halo.
+  localparam int unsigned FLOP_MAX_BITS = 512;
+  localparam bit FLOPS = (DEPTH * TKV_WORD_W <= FLOP_MAX_BITS);
 
-  typedef logic [ADDR_W-1:0] addr_t;
-  typedef logic [ROW_W-1:0] row_t;
-  typedef logic [WB_PTR_W-1:0] wb_ptr_t;
-  typedef logic [WB_COUNT_W-1:0] wb_count_t;
+  if (FLOPS && (DEPTH == 1)) begin : g_word
+    word_t word_r;
+    logic  unused_addr;
 
-  localparam logic BANKED = (NUM_BANKS > 1);
+    assign unused_addr = ^{i_rd_en, i_rd_addr, i_wr_addr};
 
-  function automatic logic bank_of(logic low_bit);
-    return low_bit & BANKED;
-  endfunction
-
-  function automatic row_t row_of(addr_t addr);
-    return row_t'(addr >> BANK_BITS);
-  endfunction
-
-  function automatic wb_ptr_t wb_next(wb_ptr_t ptr);
-    return (ptr == wb_ptr_t'(WB_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  // Clear sweep
-  logic clearing_r;
-  logic clearing_nxt;
-  row_t sweep_r;
-  row_t sweep_nxt;
-
-  always_comb begin
-    clearing_nxt = clearing_r;
-    sweep_nxt = sweep_r;
-    if (i_clear) begin
-      clearing_nxt = 1'b1;
-      sweep_nxt = '0;
-    end else if (clearing_r) begin
-      if (sweep_r == row_t'(BANK_DEPTH - 1)) begin
-        clearing_nxt = 1'b0;
+    // The write of the read cycle lands at the same edge as the read, so the
+    // register itself is the read result in the next cycle.
+    always_ff @(posedge i_clk) begin
+      if (i_clear) begin
+        word_r <= '0;
       end else begin
-        sweep_nxt = sweep_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clearing_r <= 1'b0;
-      sweep_r <= '0;
-    end else begin
-      clearing_r <= clearing_nxt;
-      sweep_r <= sweep_nxt;
-    end
-  end
-
-  // Same-address writes of one cycle
-  // A lower port that writes the same word as a higher port is dropped, so
-  // the buffers never see two writes to one word in one cycle.
-  logic [WR_PORTS-1:0] wr_live;
-
-  always_comb begin
-    for (int p = 0; p < WR_PORTS; p++) begin
-      wr_live[p] = i_wr_en[p];
-      for (int q = p + 1; q < WR_PORTS; q++) begin
-        if (i_wr_en[q] && (i_wr_addr[q] == i_wr_addr[p])) begin
-          wr_live[p] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Per-bank results
-  logic  [NUM_BANKS-1:0] bank_hit;
-  word_t [NUM_BANKS-1:0] bank_hit_data;
-  word_t [NUM_BANKS-1:0] bank_rdata;
-  logic  [NUM_BANKS-1:0] bank_low;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    // Write buffer entries
-    logic      [WB_DEPTH-1:0]               wb_valid_r;
-    logic      [WB_DEPTH-1:0]               wb_valid_nxt;
-    addr_t                                  wb_addr_r    [WB_DEPTH];
-    addr_t                                  wb_addr_nxt  [WB_DEPTH];
-    word_t                                  wb_data_r    [WB_DEPTH];
-    word_t                                  wb_data_nxt  [WB_DEPTH];
-    wb_ptr_t                                head_r;
-    wb_ptr_t                                head_nxt;
-    wb_ptr_t                                tail_r;
-    wb_ptr_t                                tail_nxt;
-    wb_count_t                              count_r;
-    wb_count_t                              count_nxt;
-
-    logic                                   rd_here;
-    logic                                   drain;
-    logic      [WR_PORTS-1:0]               to_bank;
-    logic      [WR_PORTS-1:0]               merge;
-    logic      [WR_PORTS-1:0]               alloc;
-    logic      [WR_PORTS-1:0][WB_DEPTH-1:0] match;
-    wb_ptr_t   [WR_PORTS-1:0]               slot;
-
-    logic                                   ram_en;
-    logic                                   ram_we;
-    row_t                                   ram_addr;
-    word_t                                  ram_wdata;
-
-    assign rd_here = i_rd_en && (bank_of(i_rd_addr[0]) == 1'(b));
-    assign drain   = !clearing_r && !rd_here && (count_r != '0);
-
-    // Merge or allocate
-    // A write to the word that drains in this cycle takes a new entry, because
-    // the draining entry is gone at the next edge.
-    always_comb begin
-      wb_ptr_t alloc_ptr;
-      alloc_ptr = tail_r;
-      for (int p = 0; p < WR_PORTS; p++) begin
-        to_bank[p] = wr_live[p] && (bank_of(i_wr_addr[p][0]) == 1'(b));
-        for (int i = 0; i < WB_DEPTH; i++) begin
-          match[p][i] = wb_valid_r[i] && (wb_addr_r[i] == i_wr_addr[p])
-              && !(drain && (head_r == wb_ptr_t'(i)));
-        end
-        merge[p] = to_bank[p] && (|match[p]);
-        alloc[p] = to_bank[p] && !(|match[p]);
-        slot[p]  = alloc_ptr;
-        if (alloc[p]) begin
-          alloc_ptr = wb_next(alloc_ptr);
-        end
-      end
-      tail_nxt = alloc_ptr;
-    end
-
-    always_comb begin
-      wb_valid_nxt = wb_valid_r;
-      wb_addr_nxt = wb_addr_r;
-      wb_data_nxt = wb_data_r;
-      head_nxt = head_r;
-      count_nxt = count_r;
-
-      if (drain) begin
-        wb_valid_nxt[head_r] = 1'b0;
-        head_nxt = wb_next(head_r);
-        count_nxt = count_nxt - 1'b1;
-      end
-
-      for (int p = 0; p < WR_PORTS; p++) begin
-        for (int i = 0; i < WB_DEPTH; i++) begin
-          if (merge[p] && match[p][i]) begin
-            wb_data_nxt[i] = i_wr_data[p];
+        for (int p = 0; p < WR_PORTS; p++) begin
+          if (i_wr_en[p]) begin
+            word_r <= i_wr_data[p];
           end
         end
-        if (alloc[p]) begin
-          wb_valid_nxt[slot[p]] = 1'b1;
-          wb_addr_nxt[slot[p]] = i_wr_addr[p];
-          wb_data_nxt[slot[p]] = i_wr_data[p];
-          count_nxt = count_nxt + 1'b1;
-        end
       end
+    end
 
+    assign o_rd_data = word_r;
+    assign o_busy    = 1'b0;
+    assign o_empty   = 1'b1;
+
+  end else if (FLOPS) begin : g_flops
+    word_t              mem_r     [DEPTH];
+    logic  [ADDR_W-1:0] rd_addr_r;
+
+    always_ff @(posedge i_clk) begin
       if (i_clear) begin
-        wb_valid_nxt = '0;
-        head_nxt = '0;
-        count_nxt = '0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        wb_valid_r <= '0;
-        head_r <= '0;
-        tail_r <= '0;
-        count_r <= '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          mem_r[i] <= '0;
+        end
       end else begin
-        wb_valid_r <= wb_valid_nxt;
-        head_r <= head_nxt;
-        tail_r <= i_clear ? '0 : tail_nxt;
-        count_r <= count_nxt;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      wb_addr_r <= wb_addr_nxt;
-      wb_data_r <= wb_data_nxt;
-    end
-
-    // Read forwarding from the buffer
-    always_comb begin
-      bank_hit[b] = 1'b0;
-      bank_hit_data[b] = '0;
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        if (rd_here && wb_valid_r[i] && (wb_addr_r[i] == i_rd_addr)) begin
-          bank_hit[b] = 1'b1;
-          bank_hit_data[b] = bank_hit_data[b] | wb_data_r[i];
+        for (int p = 0; p < WR_PORTS; p++) begin
+          if (i_wr_en[p]) begin
+            mem_r[i_wr_addr[p]] <= i_wr_data[p];
+          end
         end
       end
-    end
-
-    // Bank port
-    always_comb begin
-      ram_en = 1'b0;
-      ram_we = 1'b0;
-      ram_addr = row_of(wb_addr_r[head_r]);
-      ram_wdata = wb_data_r[head_r];
-      // The sweep and buffer pointers are unknown until the first reset edge,
-      // so the macro stays disabled while reset is asserted.
-      if (!i_rst_n) begin
-        ram_en = 1'b0;
-      end else if (clearing_r) begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_addr = sweep_r;
-        ram_wdata = '0;
-      end else if (rd_here) begin
-        ram_en   = 1'b1;
-        ram_addr = row_of(i_rd_addr);
-      end else if (drain) begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
+      if (i_rd_en) begin
+        rd_addr_r <= i_rd_addr;
       end
     end
+
+    assign o_rd_data = mem_r[rd_addr_r];
+    assign o_busy    = 1'b0;
+    assign o_empty   = 1'b1;
+
+  end else if (WR_PORTS == 1) begin : g_regfile
+    logic  clearing;
+    word_t ram_rd_data;
+    logic  bypass_r;
+    word_t bypass_data_r;
 
     tkv_ram #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(TKV_WORD_W)
+        .DEPTH      (DEPTH),
+        .SINGLE_PORT(1'b0)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (ram_en),
-        .i_we   (ram_we),
-        .i_addr (ram_addr),
-        .i_wdata(ram_wdata),
-        .o_rdata(bank_rdata[b])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_clear   (i_clear),
+        .o_clearing(clearing),
+        .i_rd_en   (i_rd_en),
+        .i_rd_addr (i_rd_addr),
+        .o_rd_data (ram_rd_data),
+        .i_wr_en   (i_wr_en[0]),
+        .i_wr_addr (i_wr_addr[0]),
+        .i_wr_data (i_wr_data[0])
     );
 
-    assign bank_low[b] = (count_nxt > wb_count_t'(WB_DEPTH - HEADROOM));
-  end
-
-  // Read result
-  // Writes of the same cycle win over the buffers, and the highest port is
-  // the newest.
-  logic  fwd_hit;
-  word_t fwd_data;
-  logic  fwd_hit_r;
-  word_t fwd_data_r;
-
-  always_comb begin
-    fwd_hit  = |bank_hit;
-    fwd_data = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      fwd_data = fwd_data | bank_hit_data[b];
-    end
-    for (int p = 0; p < WR_PORTS; p++) begin
-      if (i_wr_en[p] && (i_wr_addr[p] == i_rd_addr)) begin
-        fwd_hit  = 1'b1;
-        fwd_data = i_wr_data[p];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_hit_r <= 1'b0;
-    end else if (i_rd_en) begin
-      fwd_hit_r <= fwd_hit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      fwd_data_r <= fwd_data;
-    end
-  end
-
-  if (NUM_BANKS > 1) begin : g_rd_mux
-    logic rd_bank_r;
-
+    // Write bypass
+    // A 1R1W macro returns the old word when the same word is written in the
+    // read cycle, so we take the write data instead.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        rd_bank_r <= 1'b0;
+        bypass_r <= 1'b0;
       end else if (i_rd_en) begin
-        rd_bank_r <= i_rd_addr[0];
+        bypass_r <= i_wr_en[0] && (i_wr_addr[0] == i_rd_addr);
       end
     end
 
-    assign o_rd_data = fwd_hit_r ? fwd_data_r : bank_rdata[rd_bank_r];
-  end else begin : g_rd_single
-    assign o_rd_data = fwd_hit_r ? fwd_data_r : bank_rdata[0];
-  end
-
-  // Busy flag
-  logic busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= 1'b0;
-    end else begin
-      busy_r <= clearing_nxt || (|bank_low);
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        bypass_data_r <= i_wr_data[0];
+      end
     end
-  end
 
-  assign o_busy = busy_r;
+    assign o_rd_data = bypass_r ? bypass_data_r : ram_rd_data;
+    assign o_busy    = clearing;
+    assign o_empty   = !clearing;
+
+  end else begin : g_buffered
+    tkv_buffered_ram #(
+        .DEPTH   (DEPTH),
+        .WR_PORTS(WR_PORTS),
+        .WB_DEPTH(WB_DEPTH),
+        .HEADROOM(HEADROOM)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_clear  (i_clear),
+        .o_busy   (o_busy),
+        .o_empty  (o_empty),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(o_rd_data),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data)
+    );
+  end
 
 `ifndef SYNTHESIS
   if (WR_PORTS < 1 || WR_PORTS > 2) begin : g_bad_ports
     $error("tkv_bank_ram supports one or two write ports");
   end
-  if (HEADROOM > WB_DEPTH) begin : g_bad_headroom
-    $error("HEADROOM must not exceed WB_DEPTH");
+
+  if (FLOPS) begin : g_flop_checks
+    a_no_access_in_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !(i_rd_en || (|i_wr_en)))
+    else $error("read or write in the cycle of a clear");
+
+    a_addr_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_rd_en || (32'(i_rd_addr) < DEPTH)) && !(|(i_wr_en & wr_beyond())))
+    else $error("address beyond DEPTH");
   end
 
-  a_no_access_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear || clearing_r) |-> !(i_rd_en || (|i_wr_en)))
-  else $error("read or write during a clear");
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
-    logic [WB_COUNT_W+1:0] demand;
-
-    assign demand = (WB_COUNT_W + 2)'(g_bank[b].count_r) + (WB_COUNT_W + 2)'($countones(
-        g_bank[b].alloc
-    ));
-
-    a_wb_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (demand - (WB_COUNT_W + 2)'(g_bank[b].drain)) <= (WB_COUNT_W + 2)'(WB_DEPTH))
-    else $error("write buffer overflow in bank %0d", b);
-
-    a_wb_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-        g_bank[b].wb_valid_r
-    ) == 32'(g_bank[b].count_r))
-    else $error("write buffer count out of step in bank %0d", b);
-
-    logic duplicate;
-
-    always_comb begin
-      duplicate = 1'b0;
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        for (int j = i + 1; j < WB_DEPTH; j++) begin
-          if (g_bank[b].wb_valid_r[i] && g_bank[b].wb_valid_r[j]
-              && (g_bank[b].wb_addr_r[i] == g_bank[b].wb_addr_r[j])) begin
-            duplicate = 1'b1;
-          end
-        end
-      end
+  function automatic logic [WR_PORTS-1:0] wr_beyond();
+    logic [WR_PORTS-1:0] beyond;
+    for (int p = 0; p < WR_PORTS; p++) begin
+      beyond[p] = (32'(i_wr_addr[p]) >= DEPTH);
     end
+    return beyond;
+  endfunction
 
-    a_wb_unique :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate)
-    else $error("two buffer entries hold one word in bank %0d", b);
+  if (!FLOPS && (WR_PORTS == 1)) begin : g_regfile_checks
+    a_no_clear_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !(i_rd_en || i_wr_en[0]))
+    else $error("read or write in the cycle of a clear");
   end
 `endif
 

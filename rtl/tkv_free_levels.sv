@@ -58,6 +58,7 @@ module tkv_free_levels
   logic  [LEVELS-1:0] up_nonzero;
 
   logic  [LEVELS-1:0] ram_busy;
+  logic  [LEVELS-1:0] ram_empty;
   word_t [LEVELS-1:0] ram_rd_data;
   logic  [LEVELS-1:0] walk_here;
   logic  [LEVELS-1:0] walk_here_r;
@@ -101,6 +102,7 @@ module tkv_free_levels
         .i_rst_n  (i_rst_n),
         .i_clear  (i_clear),
         .o_busy   (ram_busy[l]),
+        .o_empty  (ram_empty[l]),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
         .o_rd_data(ram_rd_data[l]),
@@ -149,7 +151,7 @@ module tkv_free_levels
   end
 
   assign o_busy        = |ram_busy;
-  assign o_pending     = (|rd_valid_r) || (|wr_valid_r);
+  assign o_pending     = (|rd_valid_r) || (|wr_valid_r) || !(&ram_empty);
   assign o_set_pending = (|(rd_valid_r & rd_nonzero_r)) || (|(wr_valid_r & wr_nonzero_r));
 
 `ifndef SYNTHESIS

@@ -145,6 +145,7 @@ module tkv_free_map
 
   // Leaf RAM
   logic                   leaf_busy;
+  logic                   leaf_empty;
   logic                   leaf_rd_en;
   waddr_t                 leaf_rd_addr;
   word_t                  leaf_rd_data;
@@ -396,6 +397,7 @@ module tkv_free_map
       .i_rst_n  (i_rst_n),
       .i_clear  (i_clear),
       .o_busy   (leaf_busy),
+      .o_empty  (leaf_empty),
       .i_rd_en  (leaf_rd_en),
       .i_rd_addr(leaf_rd_addr),
       .o_rd_data(leaf_rd_data),
@@ -649,7 +651,7 @@ module tkv_free_map
   end
 
   assign o_busy = busy_r || leaf_busy || levels_busy;
-  assign o_idle = quiet && walk_idle && (stage_r == S_EMPTY) && (pb_valid_r == '0)
+  assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && (pb_valid_r == '0)
       && !exec_valid_r && !direct_valid_r && !levels_pending
       && ((queue_count == qcount_t'(QDEPTH)) || (rest_r == '0));
 

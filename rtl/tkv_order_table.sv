@@ -32,20 +32,13 @@ module tkv_order_table
   localparam int unsigned ISSUE_LAG = 4;
 
   // Once o_busy is sampled low, the marks of that cycle and of the ISSUE_LAG
-  // cycles after it must fit. A check writes back one cycle after its read, so
-  // one more write lands after the last check. No check reads the table in
-  // that cycle and the RAM drains a buffered write in it, so the write buffer
-  // needs the same headroom as the mark buffer.
+  // cycles after it must fit.
   localparam int unsigned MB_DEPTH = 8;
   localparam int unsigned MB_MARGIN = ISSUE_LAG + 1;
-  localparam int unsigned WB_DEPTH = 10;
-  localparam int unsigned WB_HEADROOM = ISSUE_LAG + 1;
-  localparam int unsigned QUIET_W = $clog2(WB_DEPTH + 1);
 
   typedef logic [PAGE_BITS-1:0] index_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [TKV_WORD_BITS_W-1:0] bit_t;
-  typedef logic [QUIET_W-1:0] quiet_t;
 
   function automatic logic order_bit(logic [MAX_ORDER-1:0] bits, order_t order);
     logic result;
@@ -175,7 +168,7 @@ module tkv_order_table
   logic       [MAX_ORDER-1:0] ram_bit;
   logic       [MAX_ORDER-1:0] clear_write;
   logic       [MAX_ORDER-1:0] drain_write;
-  logic       [MAX_ORDER-1:0] table_quiet;
+  logic       [MAX_ORDER-1:0] ram_empty;
 
   index_t     [MAX_ORDER-1:0] check_index_r;
   word_addr_t [MAX_ORDER-1:0] check_word_r;
@@ -185,12 +178,11 @@ module tkv_order_table
     localparam int unsigned DEPTH = table_depth(m);
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-    logic                rd_en;
-    logic   [ADDR_W-1:0] rd_addr;
-    logic                wr_en;
-    logic   [ADDR_W-1:0] wr_addr;
-    word_t               wr_data;
-    quiet_t              quiet_r;
+    logic               rd_en;
+    logic  [ADDR_W-1:0] rd_addr;
+    logic               wr_en;
+    logic  [ADDR_W-1:0] wr_addr;
+    word_t              wr_data;
 
     assign check_index_r[m] = check_page_r >> m;
     assign check_word_r[m] = check_index_r[m][PAGE_BITS-1:TKV_WORD_BITS_W];
@@ -215,14 +207,13 @@ module tkv_order_table
 
     tkv_bank_ram #(
         .DEPTH   (DEPTH),
-        .WR_PORTS(1),
-        .WB_DEPTH(WB_DEPTH),
-        .HEADROOM(WB_HEADROOM)
+        .WR_PORTS(1)
     ) u_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_clear  (i_clear),
         .o_busy   (ram_busy[m]),
+        .o_empty  (ram_empty[m]),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
         .o_rd_data(rd_data[m]),
@@ -231,21 +222,6 @@ module tkv_order_table
         .i_wr_data(wr_data)
     );
 
-    // Write buffer empty
-    // The RAM drains at least one buffered write per bank in every cycle
-    // without a read, so WB_DEPTH cycles with neither reads nor writes leave
-    // its buffers empty.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_clear) begin
-        quiet_r <= quiet_t'(WB_DEPTH);
-      end else if (rd_en || wr_en) begin
-        quiet_r <= '0;
-      end else if (quiet_r != quiet_t'(WB_DEPTH)) begin
-        quiet_r <= quiet_r + 1'b1;
-      end
-    end
-
-    assign table_quiet[m] = (quiet_r == quiet_t'(WB_DEPTH));
   end
 
   // Status from the snapshot
@@ -277,8 +253,7 @@ module tkv_order_table
   end
 
   assign o_busy = clear_busy_r || mb_full || (|ram_busy);
-  assign o_idle = mb_empty && !drain_wr_r && !check_valid_r && !clear_busy_r && !(|ram_busy)
-      && (&table_quiet);
+  assign o_idle = mb_empty && !drain_wr_r && !check_valid_r && !clear_busy_r && (&ram_empty);
 
 `ifndef SYNTHESIS
   a_no_traffic_in_clear :

@@ -1,171 +1,176 @@
-// Single-port RAM wrapper with a one-cycle read
+// Grid of ASAP7 memory macros holding DEPTH 64-bit words
 //
-// The array is mapped by its size in bits. Up to 1,024 bits it is flops, up
-// to 4,096 bits a grid of fakeregfile_64x64, and above that a grid of
-// fakeram_256x64 or fakeram7_128x64, whichever leaves fewer words unused
-// (fakeram_256x64 on a tie). Words wider than 64 bits take several macros side
-// by side, and deeper arrays stack macros behind a registered row select.
-module tkv_ram #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+// The 1R1W grid is built from fakeregfile_64x64 up to 64 words and from
+// fakeregfile_128x64 above, and takes a read and a write in every cycle. The
+// single-port grid uses fakeram7_128x64 up to 128 words and fakeram_256x64
+// above, and takes one of them. A clear writes zero to the same row of every
+// macro at once, so it takes as many cycles as one macro has words.
+module tkv_ram
+  import tkv_pkg::*;
+#(
+    parameter  int unsigned DEPTH       = 64,
+    parameter  bit          SINGLE_PORT = 1'b0,
+    localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              i_clk,
-    input  logic              i_en,
-    input  logic              i_we,
-    input  logic [ADDR_W-1:0] i_addr,
-    input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_clear,
+    output logic               o_clearing,
+    input  logic               i_rd_en,
+    input  logic  [ADDR_W-1:0] i_rd_addr,
+    output word_t              o_rd_data,
+    input  logic               i_wr_en,
+    input  logic  [ADDR_W-1:0] i_wr_addr,
+    input  word_t              i_wr_data
 );
 
-  // fakeram7_2048x39 is left out on purpose. A pair of them stores 78 bits for
-  // every 64-bit word and takes more area per bit than either 64-bit macro.
-  localparam int unsigned FLOP_MAX_BITS = 1024;
-  localparam int unsigned REGFILE_MAX_BITS = 4096;
-  localparam int unsigned MACRO_W = 64;
-  localparam int unsigned REGFILE_DEPTH = 64;
-  localparam int unsigned RAM128_DEPTH = 128;
-  localparam int unsigned RAM256_DEPTH = 256;
-
-  typedef enum logic [1:0] {
-    MAP_FLOPS,
-    MAP_REGFILE,
-    MAP_RAM128,
-    MAP_RAM256
-  } map_e;
-
-  localparam int unsigned BITS = DEPTH * WIDTH;
-  localparam int unsigned RAM128_WORDS = RAM128_DEPTH * ((DEPTH + RAM128_DEPTH - 1) / RAM128_DEPTH);
-  localparam int unsigned RAM256_WORDS = RAM256_DEPTH * ((DEPTH + RAM256_DEPTH - 1) / RAM256_DEPTH);
-
-  localparam map_e MAP = (BITS <= FLOP_MAX_BITS) ? MAP_FLOPS :
-                         (BITS <= REGFILE_MAX_BITS) ? MAP_REGFILE :
-                         (RAM256_WORDS <= RAM128_WORDS) ? MAP_RAM256 : MAP_RAM128;
-
-  localparam int unsigned MACRO_DEPTH = (MAP == MAP_RAM256) ? RAM256_DEPTH :
-                                        (MAP == MAP_RAM128) ? RAM128_DEPTH : REGFILE_DEPTH;
+  localparam int unsigned MACRO_DEPTH = SINGLE_PORT ? ((DEPTH <= 128) ? 128 : 256)
+                                                    : ((DEPTH <= 64) ? 64 : 128);
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned PAD_W = COLS * MACRO_W;
+  localparam int unsigned SWEEP_WORDS = (DEPTH < MACRO_DEPTH) ? DEPTH : MACRO_DEPTH;
 
-  if (MAP == MAP_FLOPS) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
-    logic [WIDTH-1:0] rdata_r;
+  typedef logic [MACRO_ADDR_W-1:0] macro_addr_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  // Clear sweep
+  logic        clearing_r;
+  macro_addr_t sweep_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r <= 1'b0;
+      sweep_r    <= '0;
+    end else if (i_clear) begin
+      clearing_r <= 1'b1;
+      sweep_r    <= '0;
+    end else if (clearing_r) begin
+      clearing_r <= (sweep_r != macro_addr_t'(SWEEP_WORDS - 1));
+      sweep_r    <= sweep_r + 1'b1;
+    end
+  end
+
+  assign o_clearing = clearing_r;
+
+  // Port requests
+  // Nothing reaches the macros in reset, because the callers' state is not
+  // known before the first reset edge.
+  logic        rd_en;
+  logic        wr_en;
+  macro_addr_t rd_macro_addr;
+  macro_addr_t wr_macro_addr;
+  word_t       wr_data;
+
+  always_comb begin
+    rd_en         = i_rd_en && i_rst_n && !clearing_r;
+    wr_en         = (i_wr_en || clearing_r) && i_rst_n;
+    rd_macro_addr = macro_addr_t'(i_rd_addr);
+    wr_macro_addr = clearing_r ? sweep_r : macro_addr_t'(i_wr_addr);
+    wr_data       = clearing_r ? '0 : i_wr_data;
+  end
+
+  // Row decode
+  logic  [ROWS-1:0] row_rd;
+  logic  [ROWS-1:0] row_wr;
+  word_t [ROWS-1:0] row_rdata;
+
+  if (ROWS > 1) begin : g_rows
+    row_t rd_row;
+    row_t wr_row;
+    row_t rd_row_r;
+
+    assign rd_row = row_t'(i_rd_addr >> MACRO_ADDR_W);
+    assign wr_row = row_t'(i_wr_addr >> MACRO_ADDR_W);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_decode
+      assign row_rd[r] = rd_en && (rd_row == row_t'(r));
+      assign row_wr[r] = wr_en && (clearing_r || (wr_row == row_t'(r)));
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end
-      if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+      if (rd_en) begin
+        rd_row_r <= rd_row;
       end
     end
 
-    assign o_rdata = rdata_r;
+    assign o_rd_data = row_rdata[rd_row_r];
+  end else begin : g_one_row
+    assign row_rd    = rd_en;
+    assign row_wr    = wr_en;
+    assign o_rd_data = row_rdata[0];
+  end
 
-  end else begin : g_macros
-    logic [MACRO_ADDR_W-1:0]            macro_addr;
-    logic [        ROWS-1:0]            row_hit;
-    logic [       PAD_W-1:0]            wdata_pad;
-    logic [        ROWS-1:0]            row_en;
-    logic [        ROWS-1:0]            row_we;
+  // Macros
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    if (SINGLE_PORT) begin : g_single
+      logic        ce;
+      macro_addr_t addr;
 
-    // The top bits of the last column are padding when WIDTH is not a
-    // multiple of 64, and nothing reads them.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [        ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [       PAD_W-1:0]            read_word;
-    /* verilator lint_on UNUSEDSIGNAL */
+      assign ce   = row_rd[r] || row_wr[r];
+      assign addr = row_wr[r] ? wr_macro_addr : rd_macro_addr;
 
-    // Read qualifier and hold
-    // These have no reset. Before the first read o_rdata is undefined anyway,
-    // and nothing else depends on them.
-    logic                               read_r;
-    logic [       WIDTH-1:0]            hold_r;
-
-    assign macro_addr = MACRO_ADDR_W'(i_addr);
-    assign wdata_pad  = PAD_W'(i_wdata);
-
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      assign row_en[r] = i_en && row_hit[r];
-      assign row_we[r] = row_en[r] && i_we;
-
-      for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (MAP == MAP_REGFILE) begin : g_regfile
-          fakeregfile_64x64 u_macro (
-              .wclk     (i_clk),
-              .wen_in   (row_we[r]),
-              .waddr_in (macro_addr),
-              .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}}),
-              .rclk     (i_clk),
-              .ren_in   (row_en[r] && !i_we),
-              .raddr_in (macro_addr),
-              .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
-          );
-        end else if (MAP == MAP_RAM256) begin : g_ram256
-          fakeram_256x64 u_macro (
-              .clk    (i_clk),
-              .ce_in  (row_en[r]),
-              .we_in  (row_we[r]),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
-              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
-          );
-        end else begin : g_ram128
-          fakeram7_128x64 u_macro (
-              .clk    (i_clk),
-              .ce_in  (row_en[r]),
-              .we_in  (row_we[r]),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
-              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
-          );
-        end
+      if (MACRO_DEPTH == 128) begin : g_ram128
+        fakeram7_128x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (row_wr[r]),
+            .addr_in(addr),
+            .wd_in  (wr_data),
+            .rd_out (row_rdata[r])
+        );
+      end else begin : g_ram256
+        fakeram_256x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (row_wr[r]),
+            .addr_in(addr),
+            .wd_in  (wr_data),
+            .rd_out (row_rdata[r])
+        );
       end
+    end else if (MACRO_DEPTH == 64) begin : g_rf64
+      fakeregfile_64x64 u_macro (
+          .wclk     (i_clk),
+          .wen_in   (row_wr[r]),
+          .waddr_in (wr_macro_addr),
+          .wdata_in (wr_data),
+          .wmask_in ({TKV_WORD_W{1'b1}}),
+          .rclk     (i_clk),
+          .ren_in   (row_rd[r]),
+          .raddr_in (rd_macro_addr),
+          .rdata_out(row_rdata[r])
+      );
+    end else begin : g_rf128
+      fakeregfile_128x64 u_macro (
+          .wclk     (i_clk),
+          .wen_in   (row_wr[r]),
+          .waddr_in (wr_macro_addr),
+          .wdata_in (wr_data),
+          .wmask_in ({TKV_WORD_W{1'b1}}),
+          .rclk     (i_clk),
+          .ren_in   (row_rd[r]),
+          .raddr_in (rd_macro_addr),
+          .rdata_out(row_rdata[r])
+      );
     end
-
-    // Row select
-    always_ff @(posedge i_clk) begin
-      read_r <= i_en && !i_we;
-      if (read_r) begin
-        hold_r <= read_word[WIDTH-1:0];
-      end
-    end
-
-    if (ROWS > 1) begin : g_row_mux
-      logic [ROW_W-1:0] row;
-      logic [ROW_W-1:0] read_row_r;
-
-      assign row = ROW_W'(i_addr[ADDR_W-1:MACRO_ADDR_W]);
-
-      for (genvar r = 0; r < ROWS; r++) begin : g_hit
-        assign row_hit[r] = (row == ROW_W'(r));
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          read_row_r <= row;
-        end
-      end
-
-      assign read_word = row_rdata[read_row_r];
-    end else begin : g_row_single
-      assign row_hit   = 1'b1;
-      assign read_word = row_rdata[0];
-    end
-
-    // We keep our own copy of the last read, because the macro output is not
-    // specified to hold across a write.
-    assign o_rdata = read_r ? read_word[WIDTH-1:0] : hold_r;
   end
 
 `ifndef SYNTHESIS
+  a_no_access_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !(i_rd_en || i_wr_en))
+  else $error("read or write during a clear");
+
+  if (SINGLE_PORT) begin : g_port_check
+    a_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_en && i_wr_en))
+    else $error("read and write in one cycle on a single-port grid");
+  end
+
   if (DEPTH != (1 << ADDR_W)) begin : g_addr_check
     a_addr_in_range :
-    assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_rd_en || (32'(i_rd_addr) < DEPTH)) && (!i_wr_en || (32'(i_wr_addr) < DEPTH)))
     else $error("address beyond DEPTH");
   end
 `endif

@@ -1,67 +1,22 @@
 // Harness for the storage, FIFO and arbiter unit tests
-module tb_storage (
+module tb_storage #(
+    localparam int unsigned NUM_RAMS   = 10,
+    localparam int unsigned MAX_ADDR_W = 10,
+    localparam int unsigned MAX_PORTS  = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // banked2: DEPTH 256, WR_PORTS 2
-    input logic banked2_clear,
-    output logic banked2_busy,
-    input logic banked2_rd_en,
-    input logic [7:0] banked2_rd_addr,
-    output tkv_pkg::word_t banked2_rd_data,
-    input logic [1:0] banked2_wr_en,
-    input logic [1:0][7:0] banked2_wr_addr,
-    input tkv_pkg::word_t [1:0] banked2_wr_data,
-
-    // banked1: DEPTH 256, WR_PORTS 1
-    input logic banked1_clear,
-    output logic banked1_busy,
-    input logic banked1_rd_en,
-    input logic [7:0] banked1_rd_addr,
-    output tkv_pkg::word_t banked1_rd_data,
-    input logic [0:0] banked1_wr_en,
-    input logic [0:0][7:0] banked1_wr_addr,
-    input tkv_pkg::word_t [0:0] banked1_wr_data,
-
-    // stacked2: DEPTH 1024, WR_PORTS 2
-    input logic stacked2_clear,
-    output logic stacked2_busy,
-    input logic stacked2_rd_en,
-    input logic [9:0] stacked2_rd_addr,
-    output tkv_pkg::word_t stacked2_rd_data,
-    input logic [1:0] stacked2_wr_en,
-    input logic [1:0][9:0] stacked2_wr_addr,
-    input tkv_pkg::word_t [1:0] stacked2_wr_data,
-
-    // regfile1: DEPTH 64, WR_PORTS 1
-    input logic regfile1_clear,
-    output logic regfile1_busy,
-    input logic regfile1_rd_en,
-    input logic [5:0] regfile1_rd_addr,
-    output tkv_pkg::word_t regfile1_rd_data,
-    input logic [0:0] regfile1_wr_en,
-    input logic [0:0][5:0] regfile1_wr_addr,
-    input tkv_pkg::word_t [0:0] regfile1_wr_data,
-
-    // flat2: DEPTH 16, WR_PORTS 2
-    input logic flat2_clear,
-    output logic flat2_busy,
-    input logic flat2_rd_en,
-    input logic [3:0] flat2_rd_addr,
-    output tkv_pkg::word_t flat2_rd_data,
-    input logic [1:0] flat2_wr_en,
-    input logic [1:0][3:0] flat2_wr_addr,
-    input tkv_pkg::word_t [1:0] flat2_wr_data,
-
-    // flat1: DEPTH 16, WR_PORTS 1
-    input logic flat1_clear,
-    output logic flat1_busy,
-    input logic flat1_rd_en,
-    input logic [3:0] flat1_rd_addr,
-    output tkv_pkg::word_t flat1_rd_data,
-    input logic [0:0] flat1_wr_en,
-    input logic [0:0][3:0] flat1_wr_addr,
-    input tkv_pkg::word_t [0:0] flat1_wr_data,
+    // RAM instances, one slice each, listed in RAM_DEPTH and RAM_PORTS
+    input  logic           [NUM_RAMS-1:0]                                 ram_clear,
+    output logic           [NUM_RAMS-1:0]                                 ram_busy,
+    output logic           [NUM_RAMS-1:0]                                 ram_empty,
+    input  logic           [NUM_RAMS-1:0]                                 ram_rd_en,
+    input  logic           [NUM_RAMS-1:0][MAX_ADDR_W-1:0]                 ram_rd_addr,
+    output tkv_pkg::word_t [NUM_RAMS-1:0]                                 ram_rd_data,
+    input  logic           [NUM_RAMS-1:0][ MAX_PORTS-1:0]                 ram_wr_en,
+    input  logic           [NUM_RAMS-1:0][ MAX_PORTS-1:0][MAX_ADDR_W-1:0] ram_wr_addr,
+    input  tkv_pkg::word_t [NUM_RAMS-1:0][ MAX_PORTS-1:0]                 ram_wr_data,
 
     // FIFO: WIDTH 8, DEPTH 3
     input logic fifo_push,
@@ -79,101 +34,42 @@ module tb_storage (
     output logic [2:0] arb_grant_idx
 );
 
-  tkv_bank_ram #(
-      .DEPTH(256),
-      .WR_PORTS(2)
-  ) u_banked2 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(banked2_clear),
-      .o_busy(banked2_busy),
-      .i_rd_en(banked2_rd_en),
-      .i_rd_addr(banked2_rd_addr),
-      .o_rd_data(banked2_rd_data),
-      .i_wr_en(banked2_wr_en),
-      .i_wr_addr(banked2_wr_addr),
-      .i_wr_data(banked2_wr_data)
-  );
+  // Depth and write ports of each instance
+  localparam int unsigned RAM_DEPTH[NUM_RAMS] = '{1, 8, 4, 16, 64, 256, 1024, 32, 256, 1024};
+  localparam int unsigned RAM_PORTS[NUM_RAMS] = '{1, 1, 2, 1, 1, 1, 1, 2, 2, 2};
 
-  tkv_bank_ram #(
-      .DEPTH(256),
-      .WR_PORTS(1)
-  ) u_banked1 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(banked1_clear),
-      .o_busy(banked1_busy),
-      .i_rd_en(banked1_rd_en),
-      .i_rd_addr(banked1_rd_addr),
-      .o_rd_data(banked1_rd_data),
-      .i_wr_en(banked1_wr_en),
-      .i_wr_addr(banked1_wr_addr),
-      .i_wr_data(banked1_wr_data)
-  );
+  for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
+    localparam int unsigned DEPTH = RAM_DEPTH[i];
+    localparam int unsigned PORTS = RAM_PORTS[i];
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  tkv_bank_ram #(
-      .DEPTH(1024),
-      .WR_PORTS(2)
-  ) u_stacked2 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(stacked2_clear),
-      .o_busy(stacked2_busy),
-      .i_rd_en(stacked2_rd_en),
-      .i_rd_addr(stacked2_rd_addr),
-      .o_rd_data(stacked2_rd_data),
-      .i_wr_en(stacked2_wr_en),
-      .i_wr_addr(stacked2_wr_addr),
-      .i_wr_data(stacked2_wr_data)
-  );
+    logic           [PORTS-1:0]             wr_en;
+    logic           [PORTS-1:0][ADDR_W-1:0] wr_addr;
+    tkv_pkg::word_t [PORTS-1:0]             wr_data;
 
-  tkv_bank_ram #(
-      .DEPTH(64),
-      .WR_PORTS(1)
-  ) u_regfile1 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(regfile1_clear),
-      .o_busy(regfile1_busy),
-      .i_rd_en(regfile1_rd_en),
-      .i_rd_addr(regfile1_rd_addr),
-      .o_rd_data(regfile1_rd_data),
-      .i_wr_en(regfile1_wr_en),
-      .i_wr_addr(regfile1_wr_addr),
-      .i_wr_data(regfile1_wr_data)
-  );
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
+      assign wr_en[p]   = ram_wr_en[i][p];
+      assign wr_addr[p] = ram_wr_addr[i][p][ADDR_W-1:0];
+      assign wr_data[p] = ram_wr_data[i][p];
+    end
 
-  tkv_bank_ram #(
-      .DEPTH(16),
-      .WR_PORTS(2)
-  ) u_flat2 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(flat2_clear),
-      .o_busy(flat2_busy),
-      .i_rd_en(flat2_rd_en),
-      .i_rd_addr(flat2_rd_addr),
-      .o_rd_data(flat2_rd_data),
-      .i_wr_en(flat2_wr_en),
-      .i_wr_addr(flat2_wr_addr),
-      .i_wr_data(flat2_wr_data)
-  );
-
-  tkv_bank_ram #(
-      .DEPTH(16),
-      .WR_PORTS(1)
-  ) u_flat1 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(flat1_clear),
-      .o_busy(flat1_busy),
-      .i_rd_en(flat1_rd_en),
-      .i_rd_addr(flat1_rd_addr),
-      .o_rd_data(flat1_rd_data),
-      .i_wr_en(flat1_wr_en),
-      .i_wr_addr(flat1_wr_addr),
-      .i_wr_data(flat1_wr_data)
-  );
+    tkv_bank_ram #(
+        .DEPTH   (DEPTH),
+        .WR_PORTS(PORTS)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_clear  (ram_clear[i]),
+        .o_busy   (ram_busy[i]),
+        .o_empty  (ram_empty[i]),
+        .i_rd_en  (ram_rd_en[i]),
+        .i_rd_addr(ram_rd_addr[i][ADDR_W-1:0]),
+        .o_rd_data(ram_rd_data[i]),
+        .i_wr_en  (wr_en),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(wr_data)
+    );
+  end
 
   tkv_fifo #(
       .WIDTH(8),

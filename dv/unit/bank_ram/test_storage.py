@@ -9,34 +9,62 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 WORD_W = 64
 WORD_MASK = (1 << WORD_W) - 1
+FLOP_MAX_BITS = 512
 BANK_MAX_BITS = 4096
 WB_DEPTH = 8
 HEADROOM = 4
+MAX_ADDR_W = 10
+MAX_PORTS = 2
 CLOCK_NS = 10
 
-# Harness prefix, DEPTH, WR_PORTS
-RAMS = {
-    "banked2": (256, 2),
-    "banked1": (256, 1),
-    "stacked2": (1024, 2),
-    "regfile1": (64, 1),
-    "flat2": (16, 2),
-    "flat1": (16, 1),
-}
+# Name, DEPTH and WR_PORTS of each harness slice, in slice order
+RAMS = [
+    ("word1", 1, 1),
+    ("flop8", 8, 1),
+    ("flop4x2", 4, 2),
+    ("rf16", 16, 1),
+    ("rf64", 64, 1),
+    ("rf256", 256, 1),
+    ("rf1024", 1024, 1),
+    ("buf32x2", 32, 2),
+    ("buf256x2", 256, 2),
+    ("buf1024x2", 1024, 2),
+]
+
+
+def mode_of(depth, wr_ports):
+    if depth * WORD_W <= FLOP_MAX_BITS:
+        return "flops"
+    return "regfile" if wr_ports == 1 else "buffered"
+
+
+def clear_cycles(depth, wr_ports):
+    """Cycles of o_busy after i_clear: one sweep of the deepest macro row."""
+    mode = mode_of(depth, wr_ports)
+    if mode == "flops":
+        return 0
+    if mode == "regfile":
+        return min(depth, 64 if depth <= 64 else 128)
+    banks = 2 if depth * WORD_W > BANK_MAX_BITS else 1
+    bank_depth = depth // banks
+    return min(bank_depth, 128 if bank_depth <= 128 else 256)
 
 
 class BankRamModel:
-    """Word contents plus write buffer occupancy, from the storage contract."""
+    """Word contents, write buffer occupancy and flags, from the storage contract."""
 
     def __init__(self, depth, wr_ports):
         self.depth = depth
         self.wr_ports = wr_ports
-        self.banks = 2 if depth * WORD_W > BANK_MAX_BITS else 1
-        self.bank_depth = (depth + self.banks - 1) // self.banks
+        self.mode = mode_of(depth, wr_ports)
+        buffered = self.mode == "buffered"
+        self.banks = 2 if buffered and depth * WORD_W > BANK_MAX_BITS else 1
+        self.sweep_cycles = clear_cycles(depth, wr_ports)
         self.mem = [None] * depth
         self.buffers = [[] for _ in range(self.banks)]
         self.sweep_left = 0
         self.busy = False
+        self.empty = True
 
     def bank(self, addr):
         return addr & 1 if self.banks > 1 else 0
@@ -59,70 +87,82 @@ class BankRamModel:
             if w is not None:
                 self.mem[w[0]] = w[1]
 
-        # A lower port writing the same word as a higher port is dropped.
-        live = []
-        for p, w in enumerate(writes):
-            if w is None:
-                continue
-            if any(v is not None and v[0] == w[0] for v in writes[p + 1 :]):
-                continue
-            live.append(w[0])
+        if self.mode == "buffered":
+            # A lower port writing the same word as a higher port is dropped.
+            live = []
+            for p, w in enumerate(writes):
+                if w is None:
+                    continue
+                if any(v is not None and v[0] == w[0] for v in writes[p + 1 :]):
+                    continue
+                live.append(w[0])
 
-        sweeping = self.clearing
-        for b in range(self.banks):
-            buffer = self.buffers[b]
-            read_here = rd is not None and self.bank(rd) == b
-            if not sweeping and not read_here and buffer:
-                buffer.pop(0)
-            for addr in live:
-                if self.bank(addr) == b and addr not in buffer:
-                    buffer.append(addr)
-            assert len(buffer) <= WB_DEPTH, f"test overfilled the write buffer of bank {b}"
+            for b in range(self.banks):
+                buffer = self.buffers[b]
+                read_here = rd is not None and self.bank(rd) == b
+                if not self.clearing and not read_here and buffer:
+                    buffer.pop(0)
+                for addr in live:
+                    if self.bank(addr) == b and addr not in buffer:
+                        buffer.append(addr)
+                assert len(buffer) <= WB_DEPTH, f"test overfilled the write buffer of bank {b}"
 
-        if sweeping:
+        if self.clearing:
             self.sweep_left -= 1
         if clear:
             self.mem = [0] * self.depth
             self.buffers = [[] for _ in range(self.banks)]
-            self.sweep_left = self.bank_depth
+            self.sweep_left = self.sweep_cycles
 
         self.busy = self.clearing or any(len(b) > WB_DEPTH - HEADROOM for b in self.buffers)
+        self.empty = not self.clearing and not any(self.buffers)
         return expected
 
 
 class BankRamPorts:
-    def __init__(self, dut, prefix, depth, wr_ports):
-        self.clear = getattr(dut, f"{prefix}_clear")
-        self.busy = getattr(dut, f"{prefix}_busy")
-        self.rd_en = getattr(dut, f"{prefix}_rd_en")
-        self.rd_addr = getattr(dut, f"{prefix}_rd_addr")
-        self.rd_data = getattr(dut, f"{prefix}_rd_data")
-        self.wr_en = getattr(dut, f"{prefix}_wr_en")
-        self.wr_addr = getattr(dut, f"{prefix}_wr_addr")
-        self.wr_data = getattr(dut, f"{prefix}_wr_data")
-        self.addr_w = max(1, (depth - 1).bit_length())
+    """One slice of the harness's RAM ports. The other slices are driven idle."""
+
+    def __init__(self, dut, index, depth, wr_ports):
+        self.dut = dut
+        self.index = index
         self.wr_ports = wr_ports
 
+    def bit(self, signal):
+        return (int(signal.value) >> self.index) & 1
+
+    @property
+    def busy(self):
+        return self.bit(self.dut.ram_busy)
+
+    @property
+    def empty(self):
+        return self.bit(self.dut.ram_empty)
+
+    @property
+    def rd_data(self):
+        return (int(self.dut.ram_rd_data.value) >> (self.index * WORD_W)) & WORD_MASK
+
     def drive(self, clear, rd, writes):
-        self.clear.value = int(clear)
-        self.rd_en.value = int(rd is not None)
-        self.rd_addr.value = rd if rd is not None else 0
+        i = self.index
+        self.dut.ram_clear.value = int(clear) << i
+        self.dut.ram_rd_en.value = int(rd is not None) << i
+        self.dut.ram_rd_addr.value = (rd if rd is not None else 0) << (i * MAX_ADDR_W)
         en = addr = data = 0
         for p, w in enumerate(writes):
             if w is not None:
-                en |= 1 << p
-                addr |= w[0] << (p * self.addr_w)
-                data |= w[1] << (p * WORD_W)
-        self.wr_en.value = en
-        self.wr_addr.value = addr
-        self.wr_data.value = data
+                en |= 1 << (i * MAX_PORTS + p)
+                addr |= w[0] << ((i * MAX_PORTS + p) * MAX_ADDR_W)
+                data |= w[1] << ((i * MAX_PORTS + p) * WORD_W)
+        self.dut.ram_wr_en.value = en
+        self.dut.ram_wr_addr.value = addr
+        self.dut.ram_wr_data.value = data
 
 
 async def reset(dut):
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
     dut.i_rst_n.value = 0
-    for prefix, (depth, wr_ports) in RAMS.items():
-        BankRamPorts(dut, prefix, depth, wr_ports).drive(False, None, [None] * wr_ports)
+    for signal in ("ram_clear", "ram_rd_en", "ram_rd_addr", "ram_wr_en", "ram_wr_addr", "ram_wr_data"):
+        getattr(dut, signal).value = 0
     dut.fifo_push.value = 0
     dut.fifo_pop.value = 0
     dut.fifo_in.value = 0
@@ -222,12 +262,12 @@ class Stimulus:
 
 
 @cocotb.test()
-@cocotb.parametrize(prefix=list(RAMS))
-async def bank_ram_random(dut, prefix):
-    depth, wr_ports = RAMS[prefix]
-    ports = BankRamPorts(dut, prefix, depth, wr_ports)
+@cocotb.parametrize(index=list(range(len(RAMS))))
+async def bank_ram_random(dut, index):
+    name, depth, wr_ports = RAMS[index]
+    ports = BankRamPorts(dut, index, depth, wr_ports)
     model = BankRamModel(depth, wr_ports)
-    rng = random.Random(f"{prefix}-{depth}-{wr_ports}")
+    rng = random.Random(f"{name}-{depth}-{wr_ports}")
     await reset(dut)
 
     cycles = 4000
@@ -236,17 +276,27 @@ async def bank_ram_random(dut, prefix):
     pending = None
     reads_checked = 0
     forwarded = 0
-    busy_cycles = 0
+    buffer_busy = 0
+    clear_busy = 0
+    not_empty = 0
+    clears_with_pending = 0
 
     for cycle in range(cycles + 2):
         await FallingEdge(dut.i_clk)
 
-        busy = bool(ports.busy.value)
+        busy = bool(ports.busy)
         assert busy == model.busy, f"cycle {cycle}: o_busy {busy}, expected {model.busy}"
-        busy_cycles += busy
+        empty = bool(ports.empty)
+        assert empty == model.empty, f"cycle {cycle}: o_empty {empty}, expected {model.empty}"
+        if busy:
+            if model.clearing:
+                clear_busy += 1
+            else:
+                buffer_busy += 1
+        not_empty += not empty
 
         if pending is not None:
-            got = int(ports.rd_data.value)
+            got = ports.rd_data
             assert got == pending[1], (
                 f"cycle {cycle}: read of word {pending[0]} returned {got:#x}, expected {pending[1]:#x}"
             )
@@ -255,8 +305,10 @@ async def bank_ram_random(dut, prefix):
         clear = False
         rd = None
         writes = [None] * wr_ports
-        if cycle in clear_at and not model.clearing:
+        if (cycle in clear_at or (cycle > 3500 and not empty and rng.random() < 0.05)) and not model.clearing:
             clear = True
+            clear_at.discard(cycle)
+            clears_with_pending += any(model.buffers)
         elif not model.clearing and cycle < cycles:
             rd, writes = stimulus.pick(busy)
             if rd is not None and any(w is not None and w[0] == rd for w in writes):
@@ -267,15 +319,71 @@ async def bank_ram_random(dut, prefix):
         pending = (rd, expected) if rd is not None else None
 
     dut._log.info(
-        "%s: %d reads checked, %d with a same-cycle write, %d busy cycles",
-        prefix,
+        "%s (%s): %d reads checked, %d with a same-cycle write, %d buffer busy, %d clear busy, "
+        "%d not empty, %d clears with pending writes",
+        name,
+        model.mode,
         reads_checked,
         forwarded,
-        busy_cycles,
+        buffer_busy,
+        clear_busy,
+        not_empty,
+        clears_with_pending,
     )
     assert reads_checked > cycles // 3
     assert forwarded > 50
-    assert busy_cycles > 3 * model.bank_depth
+    assert clear_busy >= 3 * model.sweep_cycles
+    if model.mode == "buffered":
+        assert buffer_busy > 0, "the write buffer never raised o_busy"
+        assert not_empty > cycles // 10
+        assert clears_with_pending > 0, "no clear met a pending write"
+    else:
+        assert buffer_busy == 0
+
+
+@cocotb.test()
+@cocotb.parametrize(index=[i for i, ram in enumerate(RAMS) if mode_of(ram[1], ram[2]) == "buffered"])
+async def bank_ram_empty_drain(dut, index):
+    """Writes parked under read pressure keep o_empty low until the last one
+    reaches the macro, and the words read back afterwards are the written ones."""
+    name, depth, wr_ports = RAMS[index]
+    ports = BankRamPorts(dut, index, depth, wr_ports)
+    model = BankRamModel(depth, wr_ports)
+    rng = random.Random(f"drain-{name}")
+    await reset(dut)
+
+    async def cycle(clear=False, rd=None, writes=None):
+        writes = writes or [None] * wr_ports
+        ports.drive(clear, rd, writes)
+        expected = model.step(clear, rd, writes)
+        await FallingEdge(dut.i_clk)
+        assert bool(ports.busy) == model.busy
+        assert bool(ports.empty) == model.empty
+        return expected
+
+    await FallingEdge(dut.i_clk)
+    await cycle(clear=True)
+    while model.clearing:
+        await cycle()
+
+    # Fill bank 0 while reading it every cycle
+    stride = model.banks
+    words = rng.sample(range(0, depth, stride), WB_DEPTH - HEADROOM)
+    for addr in words:
+        await cycle(rd=0, writes=[(addr, rng.getrandbits(WORD_W))] + [None] * (wr_ports - 1))
+    assert not bool(ports.empty), "o_empty high with writes parked in the buffer"
+
+    # Let it drain and count the cycles
+    drained = 0
+    while not bool(ports.empty):
+        await cycle()
+        drained += 1
+        assert drained <= WB_DEPTH, "buffer did not drain"
+    assert drained == len(words), f"drained in {drained} cycles, expected {len(words)}"
+
+    for addr in words:
+        expected = await cycle(rd=addr)
+        assert ports.rd_data == expected, f"word {addr}: {ports.rd_data:#x}, expected {expected:#x}"
 
 
 @cocotb.test()

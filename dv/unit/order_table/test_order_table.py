@@ -411,8 +411,8 @@ class Bench:
             self.cover["busy_cycles"] += 1
             if as_int(dut.u_table.mb_full.value):
                 self.cover["busy_mark_buffer"] += 1
-            if as_int(dut.u_table.ram_busy.value):
-                self.cover["busy_write_buffer"] += 1
+        if generate and as_int(dut.u_table.ram_busy.value):
+            self.failures.append(f"cycle {self.cycle}: a table RAM raised o_busy outside a clear")
         if generate and not busy:
             while len(self.schedule) <= ISSUE_LAG:
                 self.schedule.append(self.traffic.next_slot())
@@ -500,8 +500,7 @@ async def order_table_random(dut):
     assert not traffic.live, "sweep left live blocks in the model"
 
     wanted = ["same_cycle_mark_check", "check_after_mark", "same_word_frees_back_to_back", "fresh_mark_freed", "status_OK",
-              "status_WRONG_ORDER", "status_NOT_ALLOCATED", "busy_mark_buffer",
-              "busy_write_buffer"]
+              "status_WRONG_ORDER", "status_NOT_ALLOCATED", "busy_mark_buffer"]
     wanted += [f"double_free_order_{order}" for order in range(max_order)]
     missing = [name for name in wanted if bench.cover[name] == 0]
     assert not missing, f"cover points never hit: {missing}"
@@ -509,9 +508,10 @@ async def order_table_random(dut):
 
 @cocotb.test()
 async def order_table_free_burst(dut):
-    """Back-to-back passed frees of one order, each in its own word of one bank,
-    while the marks are already in the RAM. Every free writes its word back and
-    the port never drains, so the write buffer fills at the highest rate."""
+    """Back-to-back passed frees of one order, each in its own even word, while
+    the marks are already in the RAM. Every free writes its word back in the
+    cycle of the next free's read, which a table RAM must take without raising
+    o_busy."""
     num_pages = int(os.environ["TB_NUM_PAGES"])
     max_order = int(os.environ["TB_MAX_ORDER"])
     order = 1
@@ -551,8 +551,91 @@ async def order_table_free_burst(dut):
         dut._log.error(failure)
     assert not bench.failures, f"{len(bench.failures)} failures"
     assert bench.cover["status_OK"] == 2 * len(blocks)
-    assert bench.cover["busy_write_buffer"] > 0, "the write buffer never raised o_busy"
 
+
+
+async def start_bench(dut, seed: int) -> Bench:
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    max_order = int(os.environ["TB_MAX_ORDER"])
+    traffic = Traffic(random.Random(seed), num_pages, max_order)
+    traffic.random_fill = False
+    bench = Bench(dut, traffic)
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    dut.i_rst_n.value = 0
+    bench.drive(None)
+    for _ in range(5):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await bench.step(generate=False, clear=True)
+    await bench.wait_until("o_busy", 0, 4 * num_pages)
+    return bench
+
+
+async def run_slots(bench: Bench, slots: list[Slot]) -> list[Slot]:
+    """Run the slots on consecutive cycles and wait until the table is idle."""
+    traffic = bench.traffic
+    applied = [traffic.apply(slot) for slot in slots]
+    traffic.pending.extend(applied)
+    while traffic.pending:
+        await bench.step(generate=True)
+    await bench.drain()
+    await bench.wait_until("o_idle", 1, 400)
+    return applied
+
+
+@cocotb.test()
+async def order_table_live_block_other_order(dut):
+    """A live order-2 block starts at page 64. A check of (64, order 0) and one
+    cycle later a check of (64, order 2) must answer WRONG_ORDER, then OK. The
+    mirror case is a failed check followed one cycle later by the mark of a
+    younger allocation, which must not change the failed check's answer. Each
+    case runs with the order-2 mark already in the RAM, still in the mark
+    buffer, and in the cycle of the first check."""
+    bench = await start_bench(dut, 3)
+    page = 64
+    ST_WRONG = 6
+    ST_NOT = 5
+    results = []
+
+    # Mark in the RAM
+    await run_slots(bench, [Slot(mark=(2, [page >> 2]))])
+    first, second = (await run_slots(bench, [Slot(check=(0, page)), Slot(check=(2, page))]))
+    results.append(("mark written", first.expect, second.expect))
+
+    # Mark in the mark buffer, one cycle older than the first check
+    slots = await run_slots(bench, [Slot(mark=(2, [page >> 2])), Slot(check=(0, page)),
+                                    Slot(check=(2, page))])
+    results.append(("mark buffered", slots[1].expect, slots[2].expect))
+
+    # Mark in the cycle of the first check
+    slots = await run_slots(bench, [Slot(mark=(2, [page >> 2]), check=(0, page)),
+                                    Slot(check=(2, page))])
+    results.append(("mark same cycle", slots[0].expect, slots[1].expect))
+
+    # Mirror: the younger mark arrives one cycle after the failed check
+    slots = await run_slots(bench, [Slot(check=(0, page)), Slot(mark=(2, [page >> 2])),
+                                    Slot(check=(2, page))])
+    results.append(("younger mark after check", slots[0].expect, slots[2].expect))
+
+    # Mirror with the younger mark at order 0, which the check asks about
+    slots = await run_slots(bench, [Slot(check=(0, page)), Slot(mark=(0, [page])),
+                                    Slot(check=(0, page))])
+    results.append(("younger own-order mark after check", slots[0].expect, slots[2].expect))
+
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+    expected = {
+        "mark written": (ST_WRONG, ST_OK),
+        "mark buffered": (ST_WRONG, ST_OK),
+        "mark same cycle": (ST_WRONG, ST_OK),
+        "younger mark after check": (ST_NOT, ST_OK),
+        "younger own-order mark after check": (ST_NOT, ST_OK),
+    }
+    for name, first_status, second_status in results:
+        dut._log.info(f"{name}: {STATUS_NAMES[first_status]}, then {STATUS_NAMES[second_status]}")
+        assert (first_status, second_status) == expected[name], f"{name}: the model disagrees with the review case"
 
 # Builds
 ROOT = Path(__file__).resolve().parents[3]
@@ -565,7 +648,9 @@ SOURCES = [
     "rtl/models/fakeram7_128x64.sv",
     "rtl/models/fakeram_256x64.sv",
     "rtl/models/fakeregfile_64x64.sv",
+    "rtl/models/fakeregfile_128x64.sv",
     "rtl/tkv_ram.sv",
+    "rtl/tkv_buffered_ram.sv",
     "rtl/tkv_bank_ram.sv",
     "rtl/tkv_mark_buffer.sv",
     "rtl/tkv_order_table.sv",
