@@ -145,6 +145,7 @@ module tkv_free_map
 
   // Leaf RAM
   logic                  leaf_busy;
+  logic                  leaf_empty;
   logic                  leaf_rd_en;
   waddr_t                leaf_rd_addr;
   word_t                 leaf_rd_data;
@@ -343,6 +344,7 @@ module tkv_free_map
       .i_rst_n  (i_rst_n),
       .i_clear  (i_clear),
       .o_busy   (leaf_busy),
+      .o_empty  (leaf_empty),
       .i_rd_en  (leaf_rd_en),
       .i_rd_addr(leaf_rd_addr),
       .o_rd_data(leaf_rd_data),
@@ -463,14 +465,14 @@ module tkv_free_map
         && quiet;
     drain_block = block_at(stage_word, first_set(stage_base));
 
-    // A split tail lands in a queue that its own pop empties
-    q_app_valid = (drain || i_tail_valid) && quiet;
-    q_app_block = i_tail_valid ? i_tail_block : drain_block;
+    q_app_valid = drain;
+    q_app_block = drain_block;
 
     stage_bits_nxt = drain ? (stage_base & (stage_base - 1'b1)) : stage_bits_op;
     stage_word_nxt = stage_word;
 
     queue_after = queue_count - qcount_t'(i_upd.valid ? '0 : i_pop_n) + qcount_t'(q_app_valid)
+        + qcount_t'(i_tail_valid)
         + qcount_t'(ins_queue && !evict_valid) - qcount_t'(rem_queue);
 
     stage_nxt = stage_r;
@@ -505,6 +507,8 @@ module tkv_free_map
       .o_op_within  (queue_within),
       .i_app_valid  (q_app_valid),
       .i_app_block  (q_app_block),
+      .i_tail_valid (i_tail_valid && quiet),
+      .i_tail_block (i_tail_block),
       .o_block      (queue_block),
       .o_count      (queue_count),
       .o_evict_valid(evict_valid),
@@ -567,7 +571,8 @@ module tkv_free_map
   end
 
   assign o_busy = busy_r || leaf_busy || levels_busy;
-  assign o_idle = quiet && walk_idle && (stage_r == S_EMPTY) && pending_empty && !direct_valid_r
+  assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
+      && !direct_valid_r
       && !levels_pending && (!queue_room || (rest_r == '0));
 
   assign o_queue_block = queue_block;

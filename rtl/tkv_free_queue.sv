@@ -3,8 +3,10 @@
 // In one cycle the queue either pops up to 16 entries from the front or takes
 // one sorted insert or remove, never both, because a pop and an update never
 // meet on one map. The refill append goes to the back in a cycle without an
-// insert or remove, ahead of the pop of the same cycle. An insert into a full
-// queue pushes the last entry out on o_evict_block.
+// insert or remove, ahead of the pop of the same cycle. A split tail comes
+// with a pop that empties the queue, so it is written straight into the first
+// entry. An insert into a full queue pushes the last entry out on
+// o_evict_block.
 module tkv_free_queue
   import tkv_pkg::*;
 (
@@ -18,6 +20,8 @@ module tkv_free_queue
     output logic                          o_op_within,
     input  logic                          i_app_valid,
     input  block_t                        i_app_block,
+    input  logic                          i_tail_valid,
+    input  block_t                        i_tail_block,
     output block_t  [TKV_QUEUE_DEPTH-1:0] o_block,
     output qcount_t                       o_count,
     output logic                          o_evict_valid,
@@ -52,13 +56,14 @@ module tkv_free_queue
   end
 
   // Sorted insert
+  // Entries below the new block keep their place, and the shifter passes
+  // them through unchanged in an insert cycle, so only the moved part is
+  // selected here.
   entries_t inserted;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (below[i]) begin
-        inserted[i] = entry_r[i];
-      end else if ((i == 0) || below[(i+DEPTH-1)%DEPTH]) begin
+      if ((i == 0) || below[(i+DEPTH-1)%DEPTH]) begin
         inserted[i] = i_op_block;
       end else begin
         inserted[i] = entry_r[(i+DEPTH-1)%DEPTH];
@@ -110,8 +115,15 @@ module tkv_free_queue
   assign o_evict_block = entry_r[DEPTH-1];
 
   always_comb begin
-    entry_nxt = i_ins_valid ? inserted : shifted;
-    if (i_ins_valid) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_nxt[i] = (i_ins_valid && !below[i]) ? inserted[i] : shifted[i];
+    end
+    if (i_tail_valid) begin
+      entry_nxt[0] = i_tail_block;
+    end
+    if (i_tail_valid) begin
+      count_nxt = qcount_t'(1);
+    end else if (i_ins_valid) begin
       count_nxt = full ? count_r : count_r + 1'b1;
     end else if (i_rem_valid) begin
       count_nxt = count_r - 1'b1;
@@ -187,6 +199,12 @@ module tkv_free_queue
   a_remove_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rem_valid |-> rem_found)
   else $error("remove of block %0d that is not queued", i_op_block);
+
+  a_tail_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tail_valid |-> ((qcount_t'(i_pop_n) == count_r) && !i_app_valid && !i_ins_valid
+          && !i_rem_valid))
+  else $error("split tail into a queue that its pop does not empty");
 
   a_append_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> !full)

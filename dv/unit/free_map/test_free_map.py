@@ -760,3 +760,53 @@ async def test_free_into_empty_bitmap(dut):
         # The update was applied at the last edge, so the queue holds it now
         assert block in h.queue, f"block {block} not queued one cycle after its update, queue {h.queue}"
         await drain_all(h)
+
+
+@cocotb.test()
+async def test_sustained_frees_not_busy(dut):
+    """A free every cycle whose update lands in the bitmap or the queue without an
+    eviction never raises o_busy."""
+    h = await start(dut, "p16k_o0", 55)
+    await h.load(list(range(0, 32, 2)) + list(range(4096, 4096 + 600, 3)))
+    await h.settle()
+    stream = FreeStream(h)
+    rng = random.Random(55)
+    busy_cycles = 0
+    candidates = [b for b in range(2048, 4096) if b not in h.model]
+    rng.shuffle(candidates)
+    for block in candidates[:1200]:
+        if block in h.model or block in stream.blocks:
+            block = None
+        await stream.step(block=block)
+        busy_cycles += int(h.busy)
+    await stream.finish()
+    assert busy_cycles == 0, f"o_busy high in {busy_cycles} cycles of frees without evictions"
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_eviction_run_raises_busy(dut):
+    """Frees of even pages in descending order, odd buddies live and the queue full:
+    every insert evicts, the probes leave no read slot, and o_busy rises with the
+    fourth waiting eviction."""
+    h = await start(dut, "p16k_o0", 56)
+    await h.load(list(range(1000, 1032, 2)) + [5000])
+    await h.settle()
+    assert h.count == QUEUE_DEPTH
+    stream = FreeStream(h)
+    evictions = 0
+    rose_after = None
+    block = 998
+    while rose_after is None and block > 900:
+        upd_due = stream.updates.get(h.cycle + 1)
+        await stream.step(block=block if h.may_issue else None)
+        if upd_due is not None:
+            evictions += 1
+            if h.busy:
+                rose_after = evictions
+        else:
+            assert not h.busy, "o_busy high before any eviction"
+        block -= 2
+    await stream.finish()
+    assert rose_after == 4, f"o_busy rose after {rose_after} evictions, the map keeps room for three"
+    await drain_all(h)
