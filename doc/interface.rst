@@ -85,9 +85,9 @@ streams, so acceptance defines one total order of all requests.
 A response is taken on a rising edge where ``o_rsp_valid`` and
 ``i_rsp_ready`` of its stream are both high. The response holds its payload
 until it is taken. Responses on one stream leave in the order in which their
-requests were accepted. A stream whose response is not taken stops being
-accepted once it has RSP_SLOTS responses outstanding. Other streams go on
-without delay.
+requests were accepted. A request is outstanding from its acceptance until
+its response is taken, and a stream stops being accepted while it has
+RSP_SLOTS requests outstanding. Other streams go on without delay.
 
 The block can hold a valid request at the port, with ``o_req_ready`` low,
 whenever accepting it would make it wait inside the engine. This happens to an
@@ -248,6 +248,12 @@ Aggregate throughput               One accepted request every 2 cycles under
                                    sustained mixed traffic on every stream,
                                    with responses taken at once
 =================================  ==========================================
+
+The throughput bound is stated for the default RSP_SLOTS of 2. Because a
+request holds its slot from acceptance until its response is taken, a build
+with few streams and few slots is limited by latency instead. One stream with
+one slot, for example, can accept at most one request per ALLOC latency plus
+one cycle.
 
 Registers
 ---------
