@@ -3,9 +3,9 @@
 // Level L holds one bit per word of level L-1, set while that word is nonzero.
 // A leaf word that turns zero or nonzero starts a read-modify-write of its
 // level 1 word, and each level passes its own zero and nonzero changes up, one
-// level every two cycles. Each level takes one change per cycle, and a later
-// change reads the word in the cycle of the earlier write and gets it by the
-// RAM's forwarding. The walker reads a level only when no change uses its port.
+// level every two cycles. A level of one word is a register of its live bits,
+// and the walker reads it at any time. A larger level is a RAM whose port the
+// walker gets only when no change reads it.
 module tkv_free_levels
   import tkv_pkg::*;
 #(
@@ -64,50 +64,77 @@ module tkv_free_levels
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
     localparam int unsigned WORDS = level_words(l + 1);
+    localparam int unsigned CHILDREN = level_words(l);
     localparam int unsigned RAM_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
 
-    logic               rd_en;
-    logic  [RAM_AW-1:0] rd_addr;
-    logic               wr_en;
-    logic  [RAM_AW-1:0] wr_addr;
-    word_t              wr_data;
-    addr_t              write_word;
+    word_t wr_data;
+    addr_t write_word;
 
-    assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1)) && !rd_valid_r[l];
-    assign write_word   = wr_child_r[l] >> TKV_WORD_BITS_W;
-
-    always_comb begin
-      rd_en   = (rd_valid_r[l] || walk_here[l]) && !i_clear && i_rst_n;
-      rd_addr = rd_valid_r[l] ? RAM_AW'(rd_child_r[l] >> TKV_WORD_BITS_W) : RAM_AW'(i_walk_addr);
-    end
+    assign write_word = wr_child_r[l] >> TKV_WORD_BITS_W;
 
     // Write half of the read-modify-write
     always_comb begin
       word_t bit_mask;
       bit_mask = word_t'(1) << wr_child_r[l][TKV_WORD_BITS_W-1:0];
-      wr_en = wr_valid_r[l] && !i_clear && i_rst_n;
-      wr_addr = RAM_AW'(write_word);
       wr_data = wr_nonzero_r[l] ? (ram_rd_data[l] | bit_mask) : (ram_rd_data[l] & ~bit_mask);
       up_valid[l] = wr_valid_r[l] && ((|ram_rd_data[l]) != (|wr_data));
       up_child[l] = write_word;
       up_nonzero[l] = |wr_data;
     end
 
-    tkv_bank_ram #(
-        .DEPTH   (WORDS),
-        .WR_PORTS(1)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_clear  (i_clear),
-        .o_busy   (ram_busy[l]),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_addr),
-        .o_rd_data(ram_rd_data[l]),
-        .i_wr_en  (wr_en),
-        .i_wr_addr(wr_addr),
-        .i_wr_data(wr_data)
-    );
+    if (WORDS == 1) begin : g_register
+      localparam int unsigned LIVE_W = (CHILDREN < TKV_WORD_W) ? CHILDREN : TKV_WORD_W;
+
+      logic [LIVE_W-1:0] word_r;
+
+      assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1));
+      assign ram_busy[l]  = 1'b0;
+      assign ram_rd_data[l] = word_t'(word_r);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_clear) begin
+          word_r <= '0;
+        end else if (wr_valid_r[l]) begin
+          word_r <= wr_data[LIVE_W-1:0];
+        end
+      end
+
+      // Only the bit index of a change matters in a single word
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_child;
+      assign unused_child = |write_word;
+      // verilator lint_on UNUSEDSIGNAL
+    end else begin : g_ram
+      logic              rd_en;
+      logic [RAM_AW-1:0] rd_addr;
+      logic              wr_en;
+      logic [RAM_AW-1:0] wr_addr;
+
+      assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1)) && !rd_valid_r[l];
+
+      always_comb begin
+        rd_en   = (rd_valid_r[l] || walk_here[l]) && !i_clear && i_rst_n;
+        rd_addr = rd_valid_r[l] ? RAM_AW'(rd_child_r[l] >> TKV_WORD_BITS_W) : RAM_AW'(i_walk_addr);
+        wr_en   = wr_valid_r[l] && !i_clear && i_rst_n;
+        wr_addr = RAM_AW'(write_word);
+      end
+
+      tkv_bank_ram #(
+          .DEPTH   (WORDS),
+          .WR_PORTS(1)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_clear  (i_clear),
+          .o_busy   (ram_busy[l]),
+          .i_rd_en  (rd_en),
+          .i_rd_addr(rd_addr),
+          .o_rd_data(ram_rd_data[l]),
+          .i_wr_en  (wr_en),
+          .i_wr_addr(wr_addr),
+          .i_wr_data(wr_data)
+      );
+    end
   end
 
   // Stage registers
