@@ -194,6 +194,94 @@ of pending bit operations until the leaf port is free, and ``o_busy`` rises
 when more than three are pending. After reset the map must be cleared before
 use, because RAM contents are unknown. The initializer does this.
 
+Refill walker and summary levels
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Summary level L holds one bit per word of level L-1, set while that word is
+nonzero, and level 0 is the leaf bitmap. ``tkv_free_levels`` keeps every level
+current by read-modify-write. A leaf write that turns a word zero or nonzero
+sends one change up, level 1 reads its word in the next cycle and writes it in
+the one after, and a level whose own word turns zero or nonzero passes the
+change on. Each level takes one change per cycle. A level of a single word is
+a register of its live bits (4 bits at order 0 for both 2^14 and 2^20 pages),
+so it never waits for a port. Larger levels sit in the RAM wrapper, and there
+a change read has the port before the walker.
+
+``tkv_refill_walker`` holds one word per summary level and always works on the
+lowest level that still has a set bit. At level 1 the lowest bit names the
+next leaf word, which the walker takes. At a higher level it names a child
+word, which the walker reads, and the bit is cleared as it goes down, so the
+leaf words come out in address order. When a take uses the last bit of the
+level-1 word, the walker reads the next level-1 word in the same cycle. For
+example, with one free block in each of leaf words 5, 6 and 70 at 2^14 pages,
+the walker reads the top word, then level-1 word 0 (bits 5 and 6) and takes
+words 5 and 6 in consecutive cycles, reading level-1 word 1 beside the take of
+word 6, and takes word 70 in the next cycle.
+
+Each held word carries only the bits that its level can set, and every cycle
+contains exactly one lowest-bit search per held word, all in parallel. The
+insert check against the candidate is split at the held level-1 word, so only
+a six-bit compare follows the search.
+
+The walker starts only when no set change is moving up, so the levels show
+every nonzero word when it reads the top. A clear that is still moving up is
+harmless: the walker reads or takes a word that has emptied and goes on. An
+insert into the bitmap after the start may not be in the words the walker
+holds, so the walker keeps the lowest inserted word since its start. It never
+takes a word above that word or above an insert of the same cycle, and goes
+back to the top instead. The free map drops the walker when its queue is full,
+when staged blocks go back to the bitmap and when a speculative take is not
+loaded, and each of these restarts it from the top.
+
+=====================  ===================================================
+Walker port            Meaning
+=====================  ===================================================
+``i_quiet``            No clear in progress. Low forces the walker idle
+``i_start_ok``         A new walk may read the top word
+``i_take_ok``          The leaf port may take ``o_take_word`` in this cycle
+``i_drop``             Give up the held words and go idle
+``i_insert_valid``     A block goes into the bitmap in leaf word
+                       ``i_insert_word``
+``o_rd_en``            Read summary word ``o_rd_addr`` of level
+                       ``o_rd_level``, data in the next cycle
+``i_rd_grant``         The read of this cycle was accepted
+``o_take``             Take leaf word ``o_take_word`` in this cycle
+``o_idle``             No walk in progress
+=====================  ===================================================
+
+The refill figures below are the cycles from the walker's start until the
+queue holds 16 blocks again. The free map column comes from ``make -C
+dv/unit/free_map test`` (a pop of 16 out of a full queue, worst of up to eight
+rounds), and the walker column from ``make -C dv/unit/walker test``, which
+runs the walker and the levels around a model of the leaf port, the staging
+and the queue.
+
+=======================================  ====================  ===============
+Layout                                   Free map test         Walker test
+                                         (2^14 / 2^20 pages)   (2^14 / 2^20)
+=======================================  ====================  ===============
+One block in each leaf word              20 / 21               19 / 20
+One block in each level-1 word           not run (4 words)     22 (a) / 35
+                                         / 36
+16 blocks in one leaf word               19 at 2^12 (dense)    19 / 20
+=======================================  ====================  ===============
+
+(a) 2^14 pages have only four level-1 words at order 0, so this run has four
+blocks one per level-1 word followed by 12 one per leaf word.
+
+With one block per leaf word the walker takes one word per cycle, and the
+rest is the walk down from the top. With one block per level-1 word every
+block costs a walker read and a change read of level 1, and both use the one
+port of that level, so the refill runs at two cycles per block. Blocks in one
+leaf word come out of the staging one per cycle.
+
+The walker checks its own rules with concurrent assertions: takes and the
+reads of each level ascend within a walk, no held bit lies at or below the
+walker's path, no take is above an insert since the start or of the same
+cycle, and a read beside a take is always at level 1. The walker testbench
+also keeps a shadow of the leaf words and asserts that every take is the
+lowest live leaf word at the time of the take.
+
 Order table (``tkv_order_table``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

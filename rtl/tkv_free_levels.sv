@@ -88,7 +88,7 @@ module tkv_free_levels
       logic [LIVE_W-1:0] word_r;
 
       assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1));
-      assign ram_busy[l]  = 1'b0;
+      assign ram_busy[l] = 1'b0;
       assign ram_rd_data[l] = word_t'(word_r);
 
       always_ff @(posedge i_clk) begin

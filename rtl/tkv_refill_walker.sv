@@ -152,9 +152,13 @@ module tkv_refill_walker
   // would put blocks out of order, so the walker drops its words and starts
   // again from the top instead. The compare is split at the held level-1
   // word, so only six bits of it wait for the lowest-bit search.
+  function automatic waddr_t parent_of(waddr_t word);
+    return waddr_t'({{TKV_WORD_BITS_W{1'b0}}, word} >> TKV_WORD_BITS_W);
+  endfunction
+
   function automatic logic below_candidate(waddr_t word);
     waddr_t word_high;
-    word_high = word >> TKV_WORD_BITS_W;
+    word_high = parent_of(word);
     return (word_high < level_addr_r[0])
         || ((word_high == level_addr_r[0]) && (wbit_t'(word) < wbit_t'(level_child[0])));
   endfunction
@@ -164,8 +168,8 @@ module tkv_refill_walker
   waddr_t stream_child;
 
   always_comb begin
-    take_abort = (low_valid_r && below_candidate(low_word_r))
-        || (i_insert_valid && below_candidate(i_insert_word));
+    take_abort = (low_valid_r && below_candidate(low_word_r)) ||
+        (i_insert_valid && below_candidate(i_insert_word));
     o_take = (walk_r == W_RUN) && level_live[0] && !take_abort && i_take_ok && !i_drop;
     o_take_word = level_child[0];
   end
@@ -226,9 +230,9 @@ module tkv_refill_walker
     // A granted read uses up the lowest bit of the word it came from and
     // empties the word below until its data returns.
     for (int l = 0; l < LEVELS; l++) begin
-      level_bits_nxt[l] = level_bits[l];
+      level_bits_nxt[l]  = level_bits[l];
       level_valid_nxt[l] = (level_valid_r[l] || arriving[l]) && !(granted && start_read);
-      level_addr_nxt[l] = level_addr_r[l];
+      level_addr_nxt[l]  = level_addr_r[l];
       if (granted && !start_read && (o_rd_level == level_t'(l + 1))) begin
         level_valid_nxt[l] = 1'b0;
         level_addr_nxt[l]  = o_rd_addr;
@@ -310,10 +314,10 @@ module tkv_refill_walker
   else $error("read beside a take above level 1");
 
   // Takes and reads at each level ascend within a run
-  logic               took_r;
-  waddr_t             last_take_r;
-  logic   [LEVELS:0]  read_seen_r;
-  waddr_t [LEVELS:0]  last_read_r;
+  logic              took_r;
+  waddr_t            last_take_r;
+  logic   [LEVELS:0] read_seen_r;
+  waddr_t [LEVELS:0] last_read_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (walk_r == W_IDLE)) begin
@@ -340,8 +344,13 @@ module tkv_refill_walker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rd_en && i_rd_grant && (walk_r == W_RUN) && read_seen_r[o_rd_level])
       |-> (o_rd_addr > last_read_r[o_rd_level]))
-  else $error("read of level %0d word %0d after word %0d in one run", o_rd_level, o_rd_addr,
-               last_read_r[o_rd_level]);
+  else
+    $error(
+        "read of level %0d word %0d after word %0d in one run",
+        o_rd_level,
+        o_rd_addr,
+        last_read_r[o_rd_level]
+    );
 
   // Every bit still held above the walker's path lies beyond it, so the
   // candidate is the lowest word that the held words show.
@@ -351,7 +360,9 @@ module tkv_refill_walker
     held_beyond_path = 1'b1;
     for (int l = 1; l < LEVELS; l++) begin
       if (level_valid_r[l] && (level_valid_r[l-1] || (rd_pending_r && (rd_level_r == level_t'(l-1))))
-          && (32'(level_addr_r[l-1] >> TKV_WORD_BITS_W) == 32'(level_addr_r[l]))) begin
+          && (parent_of(
+              level_addr_r[l-1]
+          ) == level_addr_r[l])) begin
         for (int b = 0; b < TKV_WORD_W; b++) begin
           if (level_bits_r[l][b] && (wbit_t'(b) <= wbit_t'(level_addr_r[l-1]))) begin
             held_beyond_path = 1'b0;
