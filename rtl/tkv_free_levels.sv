@@ -58,6 +58,7 @@ module tkv_free_levels
   logic  [LEVELS-1:0] up_nonzero;
 
   logic  [LEVELS-1:0] ram_busy;
+  logic  [LEVELS-1:0] ram_empty;
   word_t [LEVELS-1:0] ram_rd_data;
   logic  [LEVELS-1:0] walk_here;
   logic  [LEVELS-1:0] walk_here_r;
@@ -89,6 +90,7 @@ module tkv_free_levels
 
       assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1));
       assign ram_busy[l] = 1'b0;
+      assign ram_empty[l] = 1'b1;
       assign ram_rd_data[l] = word_t'(word_r);
 
       always_ff @(posedge i_clk) begin
@@ -127,6 +129,7 @@ module tkv_free_levels
           .i_rst_n  (i_rst_n),
           .i_clear  (i_clear),
           .o_busy   (ram_busy[l]),
+          .o_empty  (ram_empty[l]),
           .i_rd_en  (rd_en),
           .i_rd_addr(rd_addr),
           .o_rd_data(ram_rd_data[l]),
@@ -176,7 +179,7 @@ module tkv_free_levels
   end
 
   assign o_busy        = |ram_busy;
-  assign o_pending     = (|rd_valid_r) || (|wr_valid_r);
+  assign o_pending     = (|rd_valid_r) || (|wr_valid_r) || !(&ram_empty);
   assign o_set_pending = (|(rd_valid_r & rd_nonzero_r)) || (|(wr_valid_r & wr_nonzero_r));
 
 `ifndef SYNTHESIS
