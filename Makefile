@@ -75,5 +75,33 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 
+# Synthesis and timing of one unit alone, with the same config and SDC. The
+# free map runs at its order-0 size of the pnr build, and the walker at the
+# deepest summary of the full size.
+SYNTH_UNITS := tkv_issue tkv_split_engine tkv_free_queue tkv_free_map tkv_coalesce \
+  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots
+UNIT_PARAMS_tkv_issue := NUM_PAGES 1048576 MAX_ORDER 10
+UNIT_PARAMS_tkv_split_engine := NUM_PAGES 1048576 MAX_ORDER 10
+UNIT_PARAMS_tkv_free_queue :=
+UNIT_PARAMS_tkv_free_map := NUM_PAGES 16384 MAX_ORDER 10 ORDER 0
+UNIT_PARAMS_tkv_coalesce := NUM_PAGES 1048576 MAX_ORDER 10
+UNIT_PARAMS_tkv_frontend := NUM_PAGES 1048576 MAX_ORDER 10 NUM_STREAMS 8
+UNIT_PARAMS_tkv_order_table := NUM_PAGES 16384 MAX_ORDER 10
+UNIT_PARAMS_tkv_mark_buffer := NUM_PAGES 16384 MAX_ORDER 10
+UNIT_PARAMS_tkv_refill_walker := LEVELS 3 ADDR_W 14
+UNIT_PARAMS_tkv_rsp_slots := TAG_W 8 RSP_SLOTS 2 WRITERS 3
+UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=unit_$* \
+  DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)" NUM_CORES=1
+
+.PHONY: synth-units $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+$(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(UNIT_FLOW) synth
+	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
 clean:
 	rm -rf $(BUILD_DIR)

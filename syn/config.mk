@@ -8,7 +8,8 @@ MAX_ORDER ?= 10
 NUM_STREAMS ?= 8
 
 export PLATFORM = asap7
-export DESIGN_NAME = tkv_top
+# A unit run sets DESIGN_NAME and its own VERILOG_TOP_PARAMS on the command line
+export DESIGN_NAME ?= tkv_top
 export DESIGN_NICKNAME = tkv_top
 export FLOW_VARIANT ?= default
 export WORK_HOME ?= $(TKV_ROOT)/build/synth

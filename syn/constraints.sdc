@@ -1,6 +1,6 @@
-# Timing constraints of tkv_top on ASAP7 (times in ps)
+# Timing constraints on ASAP7 (times in ps), for tkv_top or one unit
 
-current_design tkv_top
+current_design $::env(DESIGN_NAME)
 
 # One core clock near 533 MHz
 set clk_name core_clock
@@ -17,7 +17,7 @@ set non_clock_inputs [all_inputs -no_clocks]
 set_input_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name $non_clock_inputs
 set_output_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_outputs]
 
-# Path groups
+# Path groups, each with both ends named so that no path falls in two groups
 group_path -name in2out -from $non_clock_inputs -to [all_outputs]
-group_path -name in2reg -from $non_clock_inputs
-group_path -name reg2out -to [all_outputs]
+group_path -name in2reg -from $non_clock_inputs -to [all_registers -data_pins]
+group_path -name reg2out -from [all_registers -clock_pins] -to [all_outputs]

@@ -1,4 +1,4 @@
-# Post-synthesis figures of one tkv_top build (openroad, through the flow's run target)
+# Post-synthesis figures of one build or unit (openroad, through the flow's run target)
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
@@ -18,6 +18,7 @@ close $fh
 
 set cells ""
 set area ""
+set area_pattern [format {^\s*Chip area for (?:top )?module '\\%s':\s+([0-9.]+)\s*$} $::env(DESIGN_NAME)]
 set macros 0
 set macro_types {}
 set in_cells 0
@@ -25,7 +26,7 @@ foreach line $stat_lines {
   if {[regexp {^\s*([0-9]+)\s+[0-9.eE+-]*\s*cells$} $line -> count]} {
     set cells $count
     set in_cells 1
-  } elseif {[regexp {^\s*Chip area for (?:top )?module '\\tkv_top':\s+([0-9.]+)\s*$} $line -> value]} {
+  } elseif {[regexp $area_pattern $line -> value]} {
     set area $value
     set in_cells 0
   } elseif {$in_cells && [regexp {^\s*([0-9]+)\s+[0-9.eE+-]*\s*(\S+)$} $line -> count type]} {
@@ -53,10 +54,28 @@ puts [format "%-12s %s um^2" Area $area]
 # Resets still have no buffer tree before placement, so we time data pins only.
 set_false_path -from [get_ports i_rst_n]
 
+# Cells between the ends of a path
+proc path_depth {path_end} {
+  set depth 0
+  foreach pin [[$path_end path] pins] {
+    if {![sta::Pin_is_top_level_port $pin] && [get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  if {[$path_end is_check] || [$path_end is_output_delay]} {
+    set start [get_property $path_end startpoint]
+    if {![sta::Pin_is_top_level_port $start]} {
+      incr depth -1
+    }
+  }
+  return $depth
+}
+
 # Setup slack per path group at the slow corner
 puts ""
 puts [format "Setup at %s, clock period %.0f ps" $scene [get_property [get_clocks core_clock] period]]
-puts [format "%-12s %10s %12s %10s %10s" Group WNS TNS Failing Endpoints]
+puts [format "%-12s %10s %12s %10s %10s %6s" Group WNS TNS Failing Endpoints Depth]
+set group_worst {}
 foreach group {core_clock in2reg reg2out in2out} {
   set worst [find_timing_paths -path_delay max -path_group $group -scenes $scene \
                -group_path_count 1 -endpoint_path_count 1]
@@ -67,7 +86,12 @@ foreach group {core_clock in2reg reg2out in2out} {
     puts [format "%-12s %10s" $group "no paths"]
     continue
   }
-  set wns [[lindex $worst 0] slack]
+  # Path ends are freed by the next search, so we read them out at once
+  set worst_end [lindex $worst 0]
+  set wns [$worst_end slack]
+  set depth [path_depth $worst_end]
+  lappend group_worst $group [get_full_name [get_property $worst_end startpoint]] \
+    [get_full_name [get_property $worst_end endpoint]]
   set failing [find_timing_paths -path_delay max -path_group $group -scenes $scene \
                  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
   set tns 0.0
@@ -76,21 +100,39 @@ foreach group {core_clock in2reg reg2out in2out} {
   }
   set ends [find_timing_paths -path_delay max -path_group $group -scenes $scene \
               -group_path_count 1000000 -endpoint_path_count 1]
-  puts [format "%-12s %10.1f %12.1f %10d %10d" $group [sta::time_sta_ui $wns] \
-          [sta::time_sta_ui $tns] [llength $failing] [llength $ends]]
+  puts [format "%-12s %10.1f %12.1f %10d %10d %6d" $group [sta::time_sta_ui $wns] \
+          [sta::time_sta_ui $tns] [llength $failing] [llength $ends] $depth]
 }
 
-# Worst paths, one per endpoint
+puts ""
+puts "Worst path of each group"
+foreach {group start end} $group_worst {
+  puts [format "%-12s %s -> %s" $group $start $end]
+}
+
 puts ""
 puts "Worst $worst_count setup paths at $scene"
-puts [format "%10s  %-60s  %s" Slack Startpoint Endpoint]
+puts [format "%10s %6s  %-60s  %s" Slack Depth Startpoint Endpoint]
 set worst [find_timing_paths -path_delay max -scenes $scene -sort_by_slack \
-             -group_path_count $worst_count -endpoint_path_count 1]
-foreach path_end [lrange $worst 0 [expr {$worst_count - 1}]] {
-  puts [format "%10.1f  %-60s  %s" [sta::time_sta_ui [$path_end slack]] \
-          [get_full_name [get_property $path_end startpoint]] \
-          [get_full_name [get_property $path_end endpoint]]]
+             -group_path_count [expr {$worst_count * 4}] -endpoint_path_count 1]
+set seen {}
+set listed 0
+foreach path_end $worst {
+  set end_name [get_full_name [get_property $path_end endpoint]]
+  if {[dict exists $seen $end_name]} {
+    continue
+  }
+  dict set seen $end_name 1
+  puts [format "%10.1f %6d  %-60s  %s" [sta::time_sta_ui [$path_end slack]] [path_depth $path_end] \
+          [get_full_name [get_property $path_end startpoint]] $end_name]
+  incr listed
+  if {$listed == $worst_count} {
+    break
+  }
 }
 report_checks -path_delay max -scenes $scene -sort_by_slack -group_path_count $worst_count \
   -endpoint_path_count 1 -fields {fanout} > $paths_file
 puts "Full paths in $paths_file"
+foreach {group start end} $group_worst {
+  report_checks -path_delay max -path_group $group -scenes $scene -fields {fanout} >> $paths_file
+}
