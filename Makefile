@@ -66,14 +66,22 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$* \
   NUM_CORES=$(SYNTH_CORES) $(PARAMS_$*)
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS)) $(addprefix synth-hier-,$(SYNTH_BUILDS))
 
-synth: $(addprefix synth-,$(SYNTH_BUILDS))
+synth: $(addprefix synth-,$(SYNTH_BUILDS)) synth-hier-pnr
 
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
 	TMPDIR=/tmp $(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
+# The same synthesis with every module kept, for the cells of each unit
+HIER_FLOW = $(SYNTH_FLOW) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1
+
+$(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(HIER_FLOW) synth
+	$(HIER_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier_table.tcl RUN_LOG_NAME_STEM=hier_table
 
 # Synthesis and timing of one unit alone, with the same config and SDC. The
 # free map runs at its order-0 size of the pnr build, and the walker at the

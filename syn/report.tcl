@@ -21,6 +21,7 @@ set area ""
 set area_pattern [format {^\s*Chip area for (?:top )?module '\\%s':\s+([0-9.]+)\s*$} $::env(DESIGN_NAME)]
 set macros 0
 set macro_types {}
+set flops 0
 set in_cells 0
 foreach line $stat_lines {
   if {[regexp {^\s*([0-9]+)\s+[0-9.eE+-]*\s*cells$} $line -> count]} {
@@ -33,6 +34,8 @@ foreach line $stat_lines {
     if {[string match fake* $type]} {
       incr macros $count
       lappend macro_types "$type $count"
+    } elseif {[string match *DFF* $type]} {
+      incr flops $count
     }
   } elseif {$in_cells && [string trim $line] ne ""} {
     error "cannot parse cell line in $stat_file: $line"
@@ -50,6 +53,7 @@ puts "Build $::env(FLOW_VARIANT) ([env_var_or_empty VERILOG_TOP_PARAMS])"
 puts [format "%-12s %s" Cells $cells]
 puts [format "%-12s %s (%s)" Macros $macros [join $macro_types ", "]]
 puts [format "%-12s %s um^2" Area $area]
+puts [format "%-12s %s" Flops $flops]
 
 # Resets still have no buffer tree before placement, so we time data pins only.
 set_false_path -from [get_ports i_rst_n]
