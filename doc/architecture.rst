@@ -233,6 +233,31 @@ it. ``tkv_split_engine`` takes the fired plan into X1, drives ``i_pop_n`` and
 marks to the order table and writes the response. A plan that does not fit
 touches no map and answers ``ST_NO_SPACE``.
 
+In X1 the popped entries are captured in order-``k`` numbering into 31
+positions: 16 blocks taken at ``k``, 8 at ``k+1``, 4 at ``k+2``, 2 at ``k+3``
+and one from any higher order. Each group is a segment, and segment ``d``
+holds ``2^d`` parts per block. Where each of the 16 response entries comes
+from depends on the plan alone, so X1 also works it out, beside the pops:
+the segment starts are running sums of the takes, and entry ``e`` takes the
+block at position ``(e - start) >> d`` of the last segment that starts at or
+below ``e``, plus the part number ``(e - start) mod 2^d``. This layout is
+registered as a one-hot select per entry. X2 is then an AND-OR of at most 31
+captured blocks and a shift by ``k`` for the page, so the marks and the
+response leave X2 through a short path. The mark buffer's check against the
+mark of its own cycle and the slot write both sit behind it in the same
+cycle.
+
+For example, a batch of 5 at order 0 with one free block at order 0 (page 7)
+and the rest at order 2 (block 3) takes 1 block at order 0 and 1 at order 2.
+The segment starts are 0, 1, 1, 5 and 5, so entry 0 is page 7 and entries 1
+to 4 fall in segment 2 as parts 0 to 3 of block 3, which are pages 12 to 15. Nothing is
+left over, so no tail is inserted.
+
+The response slots (``tkv_rsp_slots``) store the pages of a write only when
+its count is nonzero, and mask the pages at and beyond the count on the way
+out. Free responses and early errors carry no pages, so they never reach the
+page registers, and the slot write is a one-hot AND-OR of the writers.
+
 Coalescing engine (``tkv_coalesce``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

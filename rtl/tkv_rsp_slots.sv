@@ -3,7 +3,9 @@
 // A slot is taken at acceptance, filled once by whichever unit answers the
 // request, and leaves on the response channel when it is the oldest slot and
 // filled. Slots are used in ring order, so responses leave in acceptance order
-// while the engine may fill them in any order.
+// while the engine may fill them in any order. Pages are stored only by a write
+// with a nonzero count and are masked by the count on the way out, so writers
+// that never carry pages stay off the page registers.
 module tkv_rsp_slots
   import tkv_pkg::*;
 #(
@@ -57,33 +59,39 @@ module tkv_rsp_slots
 
   logic                                 release_head;
   logic    [RSP_SLOTS-1:0][WRITERS-1:0] write_hit;
-  rsp_wr_t [RSP_SLOTS-1:0]              write_data;
+  logic    [RSP_SLOTS-1:0][WRITERS-1:0] page_hit;
+  status_e [RSP_SLOTS-1:0]              write_status;
+  count_t  [RSP_SLOTS-1:0]              write_count;
+  pages_t  [RSP_SLOTS-1:0]              write_page;
   logic    [RSP_SLOTS-1:0]              write_en;
+  logic    [RSP_SLOTS-1:0]              page_en;
 
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
     return (index == LAST_SLOT) ? '0 : index + INDEX_W'(1);
   endfunction
 
-  // Pages at and beyond the count read as zero, whatever the writer sent
-  function automatic pages_t clean_pages(input pages_t pages, input count_t count);
-    pages_t cleaned;
-    for (int e = 0; e < TKV_BATCH_MAX; e++) begin
-      cleaned[e] = (count_t'(e) < count) ? pages[e] : '0;
-    end
-    return cleaned;
-  endfunction
-
   assign release_head = o_rsp_valid && i_rsp_ready;
 
   // Slot writes
+  //
+  // At most one writer hits a slot in a cycle, so the write data is an AND-OR
+  // of the hits. A write with a count of zero leaves the page registers alone,
+  // because the output masks every page at and beyond the count.
   always_comb begin
     for (int j = 0; j < RSP_SLOTS; j++) begin
-      write_data[j] = '0;
+      write_status[j] = status_e'('0);
+      write_count[j]  = '0;
+      write_page[j]   = '0;
       for (int w = 0; w < WRITERS; w++) begin
         write_hit[j][w] = i_wr[w].valid && (i_wr[w].slot == slot_t'(j));
-        if (write_hit[j][w]) write_data[j] = i_wr[w];
+        page_hit[j][w] = write_hit[j][w] && (i_wr[w].count != '0);
+        write_status[j] =
+            status_e'(write_status[j] | (i_wr[w].status & {$bits(status_e) {write_hit[j][w]}}));
+        write_count[j] = write_count[j] | (i_wr[w].count & {TKV_COUNT_W{write_hit[j][w]}});
+        write_page[j] = write_page[j] | (i_wr[w].page & {$bits(pages_t) {page_hit[j][w]}});
       end
       write_en[j] = |write_hit[j];
+      page_en[j]  = |page_hit[j];
     end
   end
 
@@ -128,10 +136,10 @@ module tkv_rsp_slots
     if (i_alloc) tag_r[tail_r] <= i_alloc_tag;
     for (int j = 0; j < RSP_SLOTS; j++) begin
       if (write_en[j]) begin
-        status_r[j] <= write_data[j].status;
-        count_r[j]  <= write_data[j].count;
-        page_r[j]   <= clean_pages(write_data[j].page, write_data[j].count);
+        status_r[j] <= write_status[j];
+        count_r[j]  <= write_count[j];
       end
+      if (page_en[j]) page_r[j] <= write_page[j];
     end
   end
 
@@ -145,7 +153,11 @@ module tkv_rsp_slots
   assign o_rsp_tag    = tag_r[head_r];
   assign o_rsp_status = status_r[head_r];
   assign o_rsp_count  = count_r[head_r];
-  assign o_rsp_page   = page_r[head_r];
+
+  // Pages at and beyond the count read as zero
+  for (genvar e = 0; e < TKV_BATCH_MAX; e++) begin : g_page
+    assign o_rsp_page[e] = (count_t'(e) < count_r[head_r]) ? page_r[head_r][e] : '0;
+  end
 
 `ifndef SYNTHESIS
   for (genvar j = 0; j < RSP_SLOTS; j++) begin : g_check

@@ -2,9 +2,10 @@
 //
 // A fired plan pops its share from every map in X1, where we also capture the
 // popped blocks relative to the requested order and insert the unused tail of
-// the last source block. In X2 the captured blocks and their order-k parts are
-// laid out in allocation order, which gives the marks and the response. A plan
-// that does not fit touches no map and answers NO_SPACE.
+// the last source block. X1 also decides, from the plan alone, which captured
+// block and part every response entry takes, so X2 only selects and shifts to
+// give the marks and the response. A plan that does not fit touches no map and
+// answers NO_SPACE.
 module tkv_split_engine
   import tkv_pkg::*;
 #(
@@ -59,38 +60,44 @@ module tkv_split_engine
   endfunction
 
   // X1 registers
-  logic                             x1_valid_r;
-  plan_t                            x1_plan_r;
-  stream_t                          x1_stream_r;
-  slot_t                            x1_slot_r;
+  logic                                          x1_valid_r;
+  plan_t                                         x1_plan_r;
+  stream_t                                       x1_stream_r;
+  slot_t                                         x1_slot_r;
 
   // X1 decode
-  logic         [    MAX_ORDER-1:0] x1_order_hot;
-  logic                             x1_go;
-  count_t       [    PART_BITS-1:0] take_rel;
-  logic         [     SEGMENTS-1:0] src_hot;
-  short_block_t                     high_block;
-  short_block_t [      CAPTURE-1:0] capture;
-  count_t       [     SEGMENTS-1:1] seg_start;
-  short_block_t                     last_block;
-  parts_t                           used_less;
-  short_block_t                     last_part;
-  short_block_t                     last_page;
+  logic         [    MAX_ORDER-1:0]              x1_order_hot;
+  logic                                          x1_go;
+  count_t       [    PART_BITS-1:0]              take_rel;
+  logic         [     SEGMENTS-1:0]              src_hot;
+  short_block_t                                  high_block;
+  short_block_t [      CAPTURE-1:0]              capture;
+  count_t       [     SEGMENTS-1:1]              seg_start;
+  short_block_t                                  last_block;
+  parts_t                                        used_less;
+  short_block_t                                  last_part;
+  short_block_t                                  last_page;
+
+  // X1 entry layout
+  count_t       [     SEGMENTS-1:0]              start;
+  logic         [TKV_BATCH_MAX-1:0][CAPTURE-1:0] entry_select;
+  part_t        [TKV_BATCH_MAX-1:0]              entry_part;
+  logic         [TKV_BATCH_MAX-1:0]              entry_valid;
 
   // X2 registers
-  logic                             x2_valid_r;
-  logic                             x2_fits_r;
-  stream_t                          x2_stream_r;
-  slot_t                            x2_slot_r;
-  order_t                           x2_order_r;
-  count_t                           x2_count_r;
-  count_t       [     SEGMENTS-1:1] x2_start_r;
-  short_block_t [      CAPTURE-1:0] x2_block_r;
+  logic                                          x2_valid_r;
+  logic                                          x2_fits_r;
+  stream_t                                       x2_stream_r;
+  slot_t                                         x2_slot_r;
+  order_t                                        x2_order_r;
+  count_t                                        x2_count_r;
+  short_block_t [      CAPTURE-1:0]              x2_block_r;
+  logic         [TKV_BATCH_MAX-1:0][CAPTURE-1:0] x2_select_r;
+  part_t        [TKV_BATCH_MAX-1:0]              x2_part_r;
+  logic         [TKV_BATCH_MAX-1:0]              x2_entry_valid_r;
 
   // X2 assembly
-  count_t       [     SEGMENTS-1:0] start;
-  short_block_t [TKV_BATCH_MAX-1:0] part_block;
-  logic         [TKV_BATCH_MAX-1:0] entry_valid;
+  short_block_t [TKV_BATCH_MAX-1:0]              part_block;
 
   // IS to X1
   always_ff @(posedge i_clk) begin
@@ -208,8 +215,17 @@ module tkv_split_engine
       x2_slot_r   <= x1_slot_r;
       x2_order_r  <= x1_plan_r.order;
       x2_count_r  <= x1_plan_r.count;
-      x2_start_r  <= seg_start;
       x2_block_r  <= capture;
+      x2_select_r <= entry_select;
+      x2_part_r   <= entry_part;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x2_entry_valid_r <= '0;
+    end else begin
+      x2_entry_valid_r <= x1_valid_r ? entry_valid : '0;
     end
   end
 
@@ -218,10 +234,11 @@ module tkv_split_engine
   // Entry e lies in the last segment whose start is at or below e. Empty
   // segments share their start with the next one, so they are never chosen.
   // A segment's block b holds parts from 2^d*b on, so entry e only looks at
-  // the blocks up to e >> d.
+  // the blocks up to e >> d. The layout depends on the plan only, so it runs
+  // beside the pops and leaves X2 with a one-hot select.
   assign start[0] = '0;
   for (genvar d = 1; d < SEGMENTS; d++) begin : g_start
-    assign start[d] = x2_start_r[d];
+    assign start[d] = seg_start[d];
   end
 
   for (genvar e = 0; e < TKV_BATCH_MAX; e++) begin : g_entry
@@ -243,17 +260,33 @@ module tkv_split_engine
     end
 
     always_comb begin
-      part_block[e] = '0;
+      entry_select[e] = '0;
+      entry_part[e]   = '0;
       for (int d = 0; d < SEGMENTS; d++) begin
         for (int b = 0; (b < seg_depth(d)) && (b <= (e >> d)); b++) begin
-          if (in_seg[d] && (index[d] == part_t'(b))) begin
-            part_block[e] = part_block[e] | x2_block_r[seg_base(d)+b] | short_block_t'(part[d]);
+          if (entry_valid[e] && in_seg[d] && (index[d] == part_t'(b))) begin
+            entry_select[e][seg_base(d)+b] = 1'b1;
           end
+        end
+        if (entry_valid[e] && in_seg[d]) begin
+          entry_part[e] = entry_part[e] | part[d];
         end
       end
     end
 
-    assign entry_valid[e] = x2_fits_r && (count_t'(e) < x2_count_r);
+    assign entry_valid[e] = x1_plan_r.fits && (count_t'(e) < x1_plan_r.count);
+
+    // X2 select over the blocks that entry e can reach
+    always_comb begin
+      part_block[e] = short_block_t'(x2_part_r[e]);
+      for (int d = 0; d < SEGMENTS; d++) begin
+        for (int b = 0; (b < seg_depth(d)) && (b <= (e >> d)); b++) begin
+          if (x2_select_r[e][seg_base(d)+b]) begin
+            part_block[e] = part_block[e] | x2_block_r[seg_base(d)+b];
+          end
+        end
+      end
+    end
   end
 
   // Marks and response
@@ -261,7 +294,7 @@ module tkv_split_engine
     o_mark = '0;
     o_mark.valid = x2_valid_r && x2_fits_r;
     o_mark.order = x2_order_r;
-    o_mark.mask = entry_valid;
+    o_mark.mask = x2_entry_valid_r;
 
     o_rsp = '0;
     o_rsp.valid = x2_valid_r;
@@ -270,11 +303,10 @@ module tkv_split_engine
     o_rsp.status = x2_fits_r ? ST_OK : ST_NO_SPACE;
     o_rsp.count = x2_fits_r ? x2_count_r : '0;
 
+    // Entries at and beyond the count select nothing, so they read as zero
     for (int e = 0; e < TKV_BATCH_MAX; e++) begin
-      if (entry_valid[e]) begin
-        o_mark.block[e] = block_t'(part_block[e]);
-        o_rsp.page[e]   = page_t'(part_block[e]) << x2_order_r;
-      end
+      o_mark.block[e] = block_t'(part_block[e]);
+      o_rsp.page[e]   = page_t'(part_block[e]) << x2_order_r;
     end
   end
 
@@ -359,6 +391,13 @@ module tkv_split_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rsp.valid |-> (o_mark.valid == (o_rsp.status == ST_OK)) &&
                     (o_mark.mask == ((TKV_BATCH_MAX)'(1) << o_rsp.count) - 1'b1));
+
+  for (genvar e = 0; e < TKV_BATCH_MAX; e++) begin : g_assert_entry
+    a_select_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_valid_r |-> $onehot0(
+        x2_select_r[e]
+    ) && ((x2_select_r[e] != '0) == (x2_fits_r && (count_t'(e) < x2_count_r))));
+  end
 
   a_mark_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
