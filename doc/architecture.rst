@@ -298,8 +298,9 @@ Port                  Stage      Meaning
 
 In one cycle the queue either pops up to 16 entries through a log shifter or
 takes one sorted insert or remove, never both, because a pop and an update
-never meet on one map. The walker's append and a split tail go to the back of
-the queue ahead of the pop of the same cycle. Because everything outside the
+never meet on one map. The walker's append goes to the back of the queue
+ahead of the pop of the same cycle, and a split tail, whose pop empties the
+queue, is written into the first entry. Because everything outside the
 queue is above its last entry, a single compare per entry tells where an
 update belongs. An update block at or below some queue entry is a queued
 block when removed and joins the queue when inserted, evicting the last entry
@@ -334,10 +335,11 @@ cycle without a second read. Two updates to one word in consecutive cycles
 chain through the same correction, because the younger one takes the older
 one's write as it goes to the RAM. Any other bit operation (an evicted queue
 entry, an insert at the top order or from the initializer) waits in the
-pending buffer of eight entries. An entry starts its read-modify-write in a
-cycle without a probe, two cycles after the last probe, so it never meets a
-direct write on the write port. An evicted block that waits there is still
-free state: a probe finds it, and a remove of it cancels the pending insert.
+pending buffer of eight entries. An entry starts its read-modify-write only
+in a cycle that has no probe and had none two cycles before, so its write
+never meets a direct write on the write port. An evicted block that waits
+there is still free state: a probe finds it, and a remove of it cancels the
+pending insert.
 
 Probe answers
 ^^^^^^^^^^^^^
