@@ -128,7 +128,7 @@ Every unit runs on ``i_clk`` with the synchronous active-low reset
 given in the numbering of their own order (``page >> order``).
 
 Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every bitmap level and order table sits in a ``tkv_bank_ram`` of 64-bit
 words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
@@ -315,23 +315,53 @@ of pending bit operations until the leaf port is free, and ``o_busy`` rises
 when more than three are pending. After reset the map must be cleared before
 use, because RAM contents are unknown. The initializer does this.
 
-Order table (``tkv_order_table``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Order table (``tkv_order_table``, ``tkv_mark_buffer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The order table holds one allocated bit per block of every order. A mark
-entry carries up to 16 blocks of one order and is kept in the mark buffer
-until it has been written, one read-modify-write per table word. A check
-reads the page's word at every order to which the page is aligned, looks up
-the mark buffer, and clears the bit of its own order in one atomic
-read-modify-write if it is set. Reading every aligned order in the same cycle
-decides a failed check on one snapshot. A later read of the other orders could
-see the marks of a younger allocation and answer WRONG_ORDER where
-NOT_ALLOCATED is right.
+The order table holds one allocated bit per block of every order, one
+``tkv_bank_ram`` per order. A mark carries up to 16 blocks of one order and
+waits in the mark buffer until its bits are written. A check reads the page's
+word at every order to which the page is aligned and looks up the mark
+buffer, including the mark of its own cycle, which is older. In the next
+cycle it decides its status from that one snapshot and, if the bit of its own
+order is set, clears it by writing the word back. A bit found in the mark
+buffer is taken out of its entry instead. The RAM bypass hands the write-back
+to a check of the same word in the cycle right behind, so two frees of one
+block can never both pass.
 
-The mark buffer has eight entries of up to 16 blocks and drains its oldest
-entry one table word per read-modify-write, in cycles where no check reads
-that table. ``o_busy`` rises when fewer than five entries are free, which is
-exactly the room for four cycles of marks.
+Deciding every order from one snapshot matters when checks meet. Take a live
+order-2 block at page 64 and a check of (64, order 0) followed one cycle
+later by a check of (64, order 2). The first check sees the order-2 bit and
+answers WRONG_ORDER, and the second clears it and answers OK. Had the first
+check read the other orders later, it would have found the bit already
+cleared and answered NOT_ALLOCATED. In the mirror case a failed check is
+followed one cycle later by the mark of a younger allocation, and the failed
+check still answers NOT_ALLOCATED because the mark arrived after its
+snapshot. The unit test ``order_table_live_block_other_order`` runs both
+cases with the older mark in the RAM, in the mark buffer and in the cycle of
+the first check.
+
+The mark buffer is a FIFO of seven entries. Its head drains one table word
+per cycle: the word of its lowest remaining block, with every block of the
+entry in that word merged into one read-modify-write. A drain takes the read
+port of its table only in a cycle in which no check reads that table. The
+write follows one cycle later on the write port, which a check's write-back
+never needs in the same cycle, because that check would have blocked the
+drain's read. The depth comes from the port schedule.
+
+* At most one mark arrives per cycle. ``o_busy`` is registered, and once it
+  is sampled low the marks of that cycle and of the four after it may
+  already be on their way, so five entries are kept in reserve.
+* An entry of one word leaves in the cycle after it arrives. One-word marks
+  on every cycle therefore use one entry, or two while a check holds the
+  table port. ``o_busy`` rises once more than two entries will be in use,
+  so two entries on top of the reserve keep such traffic from raising it
+  unless checks take the table port in two cycles in a row.
+
+A batch whose blocks sit in many words holds its entry for one cycle per
+word, so a run of such batches does raise ``o_busy``, because the buffer
+could overflow otherwise. The table RAMs have a free read and write port
+every cycle and raise ``o_busy`` only while they are cleared.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
@@ -340,8 +370,10 @@ Port                Stage  Meaning
 ``i_check``         X1     Check and clear ``page`` at ``order``
 ``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
 ``i_clear``         --     Start clearing every table
-``o_busy``          --     Registered, see the ordering rules
-``o_idle``          --     Mark buffer and write buffers empty
+``o_busy``          --     Registered. A clear runs, or more than two mark
+                           buffer entries will be in use
+``o_idle``          --     Mark buffer empty, no check or drain write pending,
+                           and every table RAM reports ``o_empty``
 ==================  =====  =====================================================
 
 Split engine (``tkv_split_plan``, ``tkv_split_engine``)

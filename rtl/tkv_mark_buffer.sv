@@ -3,15 +3,15 @@
 // Marks of recent allocations wait here until their bits reach the table RAMs.
 // Every check looks up all entries and the mark of its own cycle, so it sees
 // marks that are not written yet, and a passed check takes its block out of
-// the entry. The head entry drains one table word at a time in two steps: we
-// pick the word of its lowest remaining block, then merge every block of the
-// entry in that word into one read-modify-write.
+// the entry. The head entry drains one table word per cycle: the word of its
+// lowest remaining block, with every block of the entry in that word merged
+// into one read-modify-write.
 module tkv_mark_buffer
   import tkv_pkg::*;
 #(
     parameter  int unsigned NUM_PAGES   = 1 << 20,
     parameter  int unsigned MAX_ORDER   = 10,
-    parameter  int unsigned DEPTH       = 8,
+    parameter  int unsigned DEPTH       = 7,
     parameter  int unsigned MARGIN      = 5,
     localparam int unsigned PAGE_BITS   = $clog2(NUM_PAGES),
     localparam int unsigned WORD_ADDR_W = PAGE_BITS - TKV_WORD_BITS_W
@@ -66,43 +66,35 @@ module tkv_mark_buffer
   endfunction
 
   // Entries
-  slots_t     [    DEPTH-1:0]            mask_r;
-  slots_t     [    DEPTH-1:0]            mask_nxt;
-  order_t     [    DEPTH-1:0]            order_r;
-  order_t     [    DEPTH-1:0]            order_nxt;
-  index_t     [    DEPTH-1:0][SLOTS-1:0] block_r;
-  index_t     [    DEPTH-1:0][SLOTS-1:0] block_nxt;
-  ptr_t                                  head_r;
-  ptr_t                                  head_nxt;
-  ptr_t                                  tail_r;
-  ptr_t                                  tail_nxt;
-  fill_t                                 fill_r;
-  fill_t                                 fill_nxt;
-  logic                                  full_r;
-
-  // Drain pick
-  logic                                  pick_valid_r;
-  logic                                  pick_valid_nxt;
-  word_addr_t                            pick_word_r;
-  word_addr_t                            pick_word_nxt;
+  slots_t [DEPTH-1:0]            mask_r;
+  slots_t [DEPTH-1:0]            mask_nxt;
+  order_t [DEPTH-1:0]            order_r;
+  order_t [DEPTH-1:0]            order_nxt;
+  index_t [DEPTH-1:0][SLOTS-1:0] block_r;
+  index_t [DEPTH-1:0][SLOTS-1:0] block_nxt;
+  ptr_t                          head_r;
+  ptr_t                          head_nxt;
+  ptr_t                          tail_r;
+  ptr_t                          tail_nxt;
+  fill_t                         fill_r;
+  fill_t                         fill_nxt;
+  logic                          full_r;
 
   // Check lookup
   // Alignment is left to the caller, which drops every order that the check
   // page is not aligned to.
-  index_t                                check_page;
-  index_t     [MAX_ORDER-1:0]            check_block;
-  index_t     [    SLOTS-1:0]            mark_block;
-  slots_t     [    DEPTH-1:0]            entry_match;
-  slots_t     [    DEPTH-1:0]            entry_clear;
-  slots_t                                mark_match;
-  slots_t                                mark_clear;
+  index_t                        check_page;
+  index_t [DEPTH-1:0]            entry_block;
+  index_t                        mark_check_block;
+  index_t [SLOTS-1:0]            mark_block;
+  slots_t [DEPTH-1:0]            entry_match;
+  slots_t [DEPTH-1:0]            entry_clear;
+  slots_t                        mark_match;
+  slots_t                        mark_clear;
 
   assign check_page = i_check.page[PAGE_BITS-1:0];
 
   always_comb begin
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      check_block[m] = check_page >> m;
-    end
     for (int i = 0; i < SLOTS; i++) begin
       mark_block[i] = i_mark.block[i][PAGE_BITS-1:0];
     end
@@ -112,9 +104,9 @@ module tkv_mark_buffer
     o_hit = '0;
 
     for (int e = 0; e < DEPTH; e++) begin
+      entry_block[e] = check_page >> order_r[e];
       for (int i = 0; i < SLOTS; i++) begin
-        entry_match[e][i] = i_check.valid && mask_r[e][i]
-            && (block_r[e][i] == check_block[order_r[e]]);
+        entry_match[e][i] = i_check.valid && mask_r[e][i] && (block_r[e][i] == entry_block[e]);
       end
       entry_clear[e] = (order_r[e] == i_check.order) ? entry_match[e] : '0;
       for (int m = 0; m < MAX_ORDER; m++) begin
@@ -125,9 +117,10 @@ module tkv_mark_buffer
     end
 
     // The mark of this cycle is older than the check
+    mark_check_block = check_page >> i_mark.order;
     for (int i = 0; i < SLOTS; i++) begin
       mark_match[i] = i_check.valid && i_mark.valid && i_mark.mask[i]
-          && (mark_block[i] == check_block[i_mark.order]);
+          && (mark_block[i] == mark_check_block);
     end
     mark_clear = (i_mark.order == i_check.order) ? mark_match : '0;
     for (int m = 0; m < MAX_ORDER; m++) begin
@@ -137,30 +130,39 @@ module tkv_mark_buffer
     end
   end
 
-  // Merge stage of the drain
-  slots_t             head_mask;
-  index_t [SLOTS-1:0] head_block;
-  slot_t              pick_slot;
-  slots_t             same_word;
-  slots_t             drained;
+  // Drain of the head entry
+  slots_t                 head_mask;
+  index_t     [SLOTS-1:0] head_block;
+  word_addr_t             drain_word;
+  slots_t                 same_word;
+  slots_t                 drained;
 
   assign head_mask  = mask_r[head_r];
   assign head_block = block_r[head_r];
-  assign pick_slot  = lowest_slot(head_mask);
+  assign drain_word = head_block[lowest_slot(head_mask)][PAGE_BITS-1:TKV_WORD_BITS_W];
+
+  // Each block's bit is decoded as two 3-bit halves, which costs far less
+  // than a 64-bit shift per block.
+  logic [SLOTS-1:0][7:0] bit_high;
+  logic [SLOTS-1:0][7:0] bit_low;
 
   always_comb begin
-    o_drain_bits = '0;
     for (int i = 0; i < SLOTS; i++) begin
-      same_word[i] = head_mask[i] && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == pick_word_r);
-      if (same_word[i]) begin
-        o_drain_bits[head_block[i][TKV_WORD_BITS_W-1:0]] = 1'b1;
+      same_word[i] = head_mask[i] && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == drain_word);
+      bit_high[i]  = 8'(same_word[i]) << head_block[i][TKV_WORD_BITS_W-1:3];
+      bit_low[i]   = 8'(1) << head_block[i][2:0];
+    end
+    for (int b = 0; b < TKV_WORD_W; b++) begin
+      o_drain_bits[b] = 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        o_drain_bits[b] = o_drain_bits[b] | (bit_high[i][b/8] & bit_low[i][b%8]);
       end
     end
   end
 
-  assign o_drain_valid = pick_valid_r && (|same_word);
+  assign o_drain_valid = (fill_r != '0) && (head_mask != '0);
   assign o_drain_order = order_r[head_r];
-  assign o_drain_word  = pick_word_r;
+  assign o_drain_word  = drain_word;
   assign drained       = (o_drain_valid && i_drain_grant) ? same_word : '0;
 
   // Entry updates
@@ -192,46 +194,33 @@ module tkv_mark_buffer
     tail_nxt = push ? ptr_next(tail_r) : tail_r;
     fill_nxt = fill_r + fill_t'(push) - fill_t'(pop);
 
-    // Pick the next word once the previous one is written or gone
-    if (pick_valid_r) begin
-      pick_valid_nxt = o_drain_valid && !i_drain_grant && !pop;
-      pick_word_nxt  = pick_word_r;
-    end else begin
-      pick_valid_nxt = (fill_r != '0) && (head_mask != '0) && !pop;
-      pick_word_nxt  = head_block[pick_slot][PAGE_BITS-1:TKV_WORD_BITS_W];
-    end
-
     if (i_clear) begin
-      mask_nxt       = '0;
-      head_nxt       = '0;
-      tail_nxt       = '0;
-      fill_nxt       = '0;
-      pick_valid_nxt = 1'b0;
+      mask_nxt = '0;
+      head_nxt = '0;
+      tail_nxt = '0;
+      fill_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mask_r       <= '0;
-      head_r       <= '0;
-      tail_r       <= '0;
-      fill_r       <= '0;
-      full_r       <= 1'b0;
-      pick_valid_r <= 1'b0;
+      mask_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      fill_r <= '0;
+      full_r <= 1'b0;
     end else begin
-      mask_r       <= mask_nxt;
-      head_r       <= head_nxt;
-      tail_r       <= tail_nxt;
-      fill_r       <= fill_nxt;
-      full_r       <= fill_nxt > fill_t'(DEPTH - MARGIN);
-      pick_valid_r <= pick_valid_nxt;
+      mask_r <= mask_nxt;
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      fill_r <= fill_nxt;
+      full_r <= fill_nxt > fill_t'(DEPTH - MARGIN);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    order_r     <= order_nxt;
-    block_r     <= block_nxt;
-    pick_word_r <= pick_word_nxt;
+    order_r <= order_nxt;
+    block_r <= block_nxt;
   end
 
   assign o_full  = full_r;

@@ -1,6 +1,6 @@
 // Allocated-block order table
 //
-// Each order keeps one allocated bit per block in its own banked RAM. A check
+// Each order keeps one allocated bit per block in its own RAM. A check
 // reads the page's word at every order the page is aligned to, looks up the
 // mark buffer in the same cycle, and decides its status in the next cycle from
 // that one snapshot. A passed check clears its bit by writing the word back in
@@ -32,9 +32,11 @@ module tkv_order_table
   localparam int unsigned ISSUE_LAG = 4;
 
   // Once o_busy is sampled low, the marks of that cycle and of the ISSUE_LAG
-  // cycles after it must fit.
-  localparam int unsigned MB_DEPTH = 8;
+  // cycles after it must fit. An entry drains one table word per cycle, so
+  // one-word marks on every cycle hold one entry, or two when a check takes
+  // the table's port, and two more entries keep them from raising o_busy.
   localparam int unsigned MB_MARGIN = ISSUE_LAG + 1;
+  localparam int unsigned MB_DEPTH = MB_MARGIN + 2;
 
   typedef logic [PAGE_BITS-1:0] index_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
@@ -115,7 +117,7 @@ module tkv_order_table
   logic                 clear_busy_r;
   logic                 drain_blocked;
 
-  assign drain_blocked = order_bit(check_read | ram_busy, drain_order);
+  assign drain_blocked = order_bit(check_read, drain_order);
   assign drain_grant   = drain_valid && !drain_blocked && !i_clear && !clear_busy_r;
 
   // Check stage registers
@@ -252,7 +254,7 @@ module tkv_order_table
     end
   end
 
-  assign o_busy = clear_busy_r || mb_full || (|ram_busy);
+  assign o_busy = clear_busy_r || mb_full;
   assign o_idle = mb_empty && !drain_wr_r && !check_valid_r && !clear_busy_r && (&ram_empty);
 
 `ifndef SYNTHESIS

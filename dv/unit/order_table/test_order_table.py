@@ -637,6 +637,32 @@ async def order_table_live_block_other_order(dut):
         dut._log.info(f"{name}: {STATUS_NAMES[first_status]}, then {STATUS_NAMES[second_status]}")
         assert (first_status, second_status) == expected[name], f"{name}: the model disagrees with the review case"
 
+@cocotb.test()
+async def order_table_one_word_marks(dut):
+    """One-word marks on every cycle and no checks: every entry drains in the
+    cycle after it arrives, so o_busy must stay low. Every block is then
+    freed and must answer OK."""
+    bench = await start_bench(dut, 4)
+    num_pages = bench.traffic.num_pages
+    marks = []
+    for index in range(min(256, num_pages // 64)):
+        word = index * 64
+        count = 1 + index % 3
+        marks.append(Slot(mark=(0, [word + 5 * k for k in range(count)])))
+    busy_before = bench.cover["busy_cycles"]
+    await run_slots(bench, marks)
+    busy_with_marks = bench.cover["busy_cycles"] - busy_before
+
+    checks = [Slot(check=(0, block)) for slot in marks for block in slot.mark[1]]
+    applied = await run_slots(bench, checks)
+
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+    assert all(slot.expect == ST_OK for slot in applied)
+    assert busy_with_marks == 0, f"o_busy high for {busy_with_marks} cycles under one-word marks"
+
+
 # Builds
 ROOT = Path(__file__).resolve().parents[3]
 BUILDS = {
