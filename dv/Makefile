@@ -7,11 +7,12 @@ ROOT_DIR := $(abspath $(DV_DIR)/..)
 BUILD_ROOT := $(ROOT_DIR)/build
 
 BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
-TEST_MODULES := test_tkv_alloc,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner
+SWEEP_BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py sweep-names)
+TEST_MODULES := test_tkv_alloc,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner,test_tkv_hazard,test_tkv_load,test_tkv_pool
 
 ifeq ($(BUILD),)
 
-.PHONY: test test-model $(addprefix test-,$(BUILDS)) clean
+.PHONY: test test-model targets sweep sweep-targets $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
 
 # The builds are independent, so make -j runs them side by side
 test: test-model $(addprefix test-,$(BUILDS))
@@ -19,11 +20,23 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
-$(addprefix test-,$(BUILDS)): test-%:
+$(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
 	$(MAKE) --no-print-directory BUILD=$* sim
 
+# Every corner of the parameter ranges, outside CI. Each build compiles on
+# its own, so run it with make -k -j.
+sweep: $(addprefix test-,$(SWEEP_BUILDS))
+
+sweep-targets:
+	$(PYTHON) $(DV_DIR)/tb/tkv_results.py $(BUILD_ROOT) $(SWEEP_BUILDS)
+
+# Table of every measured figure from the last run of each build, for the
+# results in the README. It fails on a missing build or an unlisted miss.
+targets:
+	$(PYTHON) $(DV_DIR)/tb/tkv_results.py $(BUILD_ROOT) $(BUILDS)
+
 clean:
-	rm -rf $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS))
+	rm -rf $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS))
 
 else
 
@@ -57,6 +70,7 @@ BUILD_ARGS += -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 export PYTHONPATH := $(DV_DIR)/tb:$(DV_DIR)/tests:$(DV_DIR)/model:$(PYTHONPATH)
 export TKV_BUILD := $(BUILD)
+export TKV_RESULTS := $(SIM_BUILD)/targets.txt
 
 include $(shell $(PYTHON) -m cocotb_tools.config --makefiles)/Makefile.sim
 

@@ -26,6 +26,8 @@ class Build:
     # Regular expression of the tests to run, empty for all of them
     tests: str = ""
     verilator_flags: tuple[str, ...] = field(default=())
+    # Sweep builds run outside CI
+    sweep: bool = False
 
     def packed(self, index: int) -> str:
         ranges = list(self.reserved) + [(0, 0)] * (self.num_rsv - len(self.reserved))
@@ -91,7 +93,80 @@ BUILDS = {
         tests="test_registers|test_alloc_every_order|test_free_errors|test_free_meets_alloc_of_buddy"
         "|test_random_mixed|test_reset_under_traffic",
     ),
+    # Fewest orders with the most streams, so merges chain through short maps
+    "chain": Build(
+        "chain",
+        num_pages=1 << 12,
+        max_order=4,
+        num_streams=8,
+        tests="test_registers|test_double_free_back_to_back|test_free_meets_alloc_of_buddy|test_frees_back_to_back_all_streams"
+        "|test_random_mixed|test_alternating_alloc_free|test_queue_tail_pair_merge|test_full_pool_free_then_alloc"
+        "|test_batch_not_starved|test_chained_frees|test_free_wrong_order_pair|test_batch_heavy_throughput"
+        "|test_reset_under_full_traffic|test_whole_pool_top_order",
+    ),
+    # Reserved ranges at the edges: empty, on a block boundary, overlapping,
+    # one page, the last page, past the pool, and a sum past 2^32
+    "edge": Build(
+        "edge",
+        num_pages=1 << 13,
+        max_order=7,
+        num_streams=3,
+        tag_w=16,
+        rsp_slots=4,
+        num_rsv=8,
+        reserved=((0, 0), (64, 64), (127, 2), (1000, 1), (4096, 0), (8191, 1), (0xFFFF_FFF0, 0x20), (9000, 5)),
+        tests="test_registers|test_alloc_every_order|test_batch_capacity|test_free_errors|test_free_below_queue_head"
+        "|test_response_slots|test_random_mixed|test_batch_fails_after_partial_find|test_free_wrong_order_pair"
+        "|test_lone_stream_back_to_back|test_reserved_pool|test_batch_not_starved|test_batch_heavy_throughput",
+    ),
+    # One stream with one response slot and one tag bit. Carving tests need
+    # 32 blocks of the top order, so the pool is 2^14 pages.
+    "narrow": Build(
+        "narrow",
+        num_pages=1 << 14,
+        max_order=10,
+        num_streams=1,
+        tag_w=1,
+        rsp_slots=1,
+        num_rsv=1,
+        tests="test_registers|test_alloc_every_order|test_batch_full|test_double_free_back_to_back|test_response_slots"
+        "|test_random_mixed|test_reset_under_traffic|test_lone_stream_back_to_back|test_whole_pool_top_order",
+    ),
+    # The whole pool reserved, so nothing can ever be allocated
+    "nopool": Build(
+        "nopool",
+        num_pages=1 << 12,
+        max_order=4,
+        num_streams=2,
+        num_rsv=1,
+        reserved=((0, 1 << 12),),
+        tests="test_registers|test_bad_request|test_reserved_pool|test_random_mixed|test_reset_under_traffic",
+    ),
 }
+
+# Corners of the parameter ranges, run by make -C dv sweep. A pool of more
+# than 8,192 top-order blocks takes too long to drain and free whole, so it
+# runs the tests that do neither.
+SWEEP_TESTS = (
+    "test_registers|test_alloc_every_order|test_batch_full|test_free_errors|test_chained_frees"
+    "|test_whole_pool_top_order|test_random_mixed|test_reset_under_traffic|test_lone_stream_back_to_back"
+)
+SWEEP_TESTS_LARGE = "test_registers|test_alloc_every_order|test_random_mixed|test_reset_under_traffic"
+for _pages in (12, 16, 20):
+    for _orders in (4, 7, 10):
+        for _streams in (1, 5, 8):
+            _name = f"sweep_p{_pages}_o{_orders}_s{_streams}"
+            _large = (1 << _pages) >> (_orders - 1) > 8192
+            BUILDS[_name] = Build(
+                _name,
+                num_pages=1 << _pages,
+                max_order=_orders,
+                num_streams=_streams,
+                random_ops=400 if _pages == 20 else 800,
+                reset_rounds=1,
+                tests=SWEEP_TESTS_LARGE if _large else SWEEP_TESTS,
+                sweep=True,
+            )
 
 
 def current() -> Build:
@@ -104,10 +179,12 @@ def current() -> Build:
 
 
 if __name__ == "__main__":
-    # Makefile queries: tkv_config.py names | gflags BUILD | plusargs BUILD | tests BUILD
+    # Makefile queries: tkv_config.py names | sweep-names | gflags BUILD | plusargs BUILD | tests BUILD
     query = sys.argv[1]
     if query == "names":
-        print(" ".join(BUILDS))
+        print(" ".join(name for name, build in BUILDS.items() if not build.sweep))
+    elif query == "sweep-names":
+        print(" ".join(name for name, build in BUILDS.items() if build.sweep))
     elif query == "gflags":
         print(" ".join(BUILDS[sys.argv[2]].gflags()))
     elif query == "tests":

@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import functools
 import os
 import random
 from collections import deque
@@ -15,6 +16,17 @@ from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge
 from overlap import format_overlap, overlap_shares
 from tkv_config import Build, current
 from tkv_model import BuddyModel, Op, Status
+from tkv_targets import (
+    ALLOC_BOUND,
+    FIGURES,
+    Outcome,
+    fairness_bound,
+    format_value,
+    free_bound,
+    judge,
+    known_miss,
+    record,
+)
 
 # Field widths at the ports
 OP_W = 2
@@ -29,6 +41,7 @@ BATCH_MAX = 16
 ADDR_ID = 0x000
 ADDR_PARAMS = 0x004
 ADDR_STATUS = 0x008
+ADDR_WMARK_STATUS = 0x018
 ADDR_FREE = 0x100
 ID_VALUE = 0x544B5641
 STATUS_INIT_BUSY = 1 << 0
@@ -41,8 +54,55 @@ CLOCK_PERIOD_NS = 2
 HANG_CYCLES = 4000
 
 
+ALLOCATING = (Op.ALLOC, Op.BATCH)
+
+# A batch accepted within this many cycles of an older batch of its order
+# counts as following it
+BATCH_FOLLOW_CYCLES = 64
+
+
 class TestbenchError(AssertionError):
     pass
+
+
+class TargetMiss(TestbenchError):
+    pass
+
+
+def tkv_test(**options):
+    """cocotb test that knows its own name, for the figures it writes. A
+    failure of a test listed with the figure "responses" is reported and
+    does not fail the run."""
+
+    def wrap(function):
+        @functools.wraps(function)
+        async def run(dut):
+            test = function.__name__
+            Env.test_name = test
+            build = current().name
+            listed = known_miss(test, build, "responses")
+            try:
+                await function(dut)
+            except TargetMiss:
+                raise
+            except AssertionError as error:
+                if listed is None or listed.symptom not in str(error):
+                    raise
+                record(Outcome(test, "responses", 1, 0, "known"))
+                dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
+                return
+            if listed is not None:
+                record(Outcome(test, "responses", 0, 0, "listed-pass"))
+                dut._log.error(
+                    "LISTED KNOWN ISSUE NOW PASSES: %s on %s, figure responses (%s). Remove its row from KNOWN_MISSES.",
+                    test,
+                    build,
+                    listed.reason,
+                )
+
+        return cocotb.test(**options)(run)
+
+    return wrap
 
 
 def mask(width: int) -> int:
@@ -192,7 +252,7 @@ class Scoreboard:
         self.sequence = 0
         self.expected: list[deque[Ticket]] = [deque() for _ in range(self.build.num_streams)]
         self.history: list[Ticket] = []
-        self.last_response = [(-1, -1)] * self.build.num_streams
+        self.held_intervals: list[deque[tuple[int, int]]] = [deque() for _ in range(self.build.num_streams)]
         self.applied = 0
         # TKV_TRACE=1 logs every acceptance and response
         self.trace = os.environ.get("TKV_TRACE") == "1"
@@ -202,7 +262,8 @@ class Scoreboard:
 
     def reset(self) -> None:
         self.model = self.new_model()
-        self.last_response = [(-1, -1)] * self.build.num_streams
+        for held in self.held_intervals:
+            held.clear()
         for queue in self.expected:
             queue.clear()
 
@@ -236,9 +297,13 @@ class Scoreboard:
                 f"stream {stream} returned a response at cycle {cycle} (tag {tag}, status {status}) with no request outstanding"
             )
         ticket = queue.popleft()
-        previous_valid, previous_taken = self.last_response[stream]
-        ticket.blocked = max(0, previous_taken - max(ticket.accept_cycle, previous_valid))
-        self.last_response[stream] = (first_cycle, cycle)
+        # Cycles in which an older response held the port, each one valid and not taken
+        held = self.held_intervals[stream]
+        while held and held[0][1] <= ticket.accept_cycle:
+            held.popleft()
+        ticket.blocked = sum(max(0, min(taken, first_cycle) - max(valid, ticket.accept_cycle)) for valid, taken in held)
+        if cycle > first_cycle:
+            held.append((first_cycle, cycle))
         if self.trace:
             self.env.dut._log.info(
                 "response cycle %d stream %d: tag %d status %d count %d pages %s", first_cycle, stream, tag, status, count, pages[:count]
@@ -327,6 +392,8 @@ class ApbDriver:
 class Env:
     """Clock, reset, stream agents, scoreboard, watchdog and figures."""
 
+    test_name = "unnamed"
+
     def __init__(self, dut, seed: int, budget: int, name: str):
         self.dut = dut
         self.name = name
@@ -347,6 +414,8 @@ class Env:
         self.reset_seen = 0
         self.reset_done = Event()
         self.listeners: list[Callable[[Ticket], None]] = []
+        # Worst value of every figure the test measured, with what showed it
+        self.figures: dict[str, tuple[float, float, str]] = {}
 
         build = self.build
         self.streams = build.num_streams
@@ -355,6 +424,11 @@ class Env:
         self.scoreboard = Scoreboard(self)
         self.apb = ApbDriver(self)
         self._driven = {}
+        # First cycle each stream presented its waiting ALLOC or BATCH, and
+        # how many ALLOC or BATCH requests of other streams went ahead since
+        self.waiting_since: list[Optional[int]] = [None] * self.streams
+        self.overtaken = [0] * self.streams
+        self.fairness_worst: Optional[tuple[int, str]] = None
 
         # Reset is held from time zero, so no edge sees the random initial state out of reset
         dut.i_rst_n.value = 0
@@ -405,6 +479,8 @@ class Env:
             for monitor in self.monitors:
                 monitor.clear()
             self.scoreboard.reset()
+            self.waiting_since = [None] * self.streams
+            self.overtaken = [0] * self.streams
         self.reset_cycles -= 1
 
     def _release_reset(self) -> None:
@@ -536,12 +612,23 @@ class Env:
                 if rsp_valid:
                     raise TestbenchError(f"o_rsp_valid 0x{rsp_valid:x} high during initialization at cycle {self.cycle}")
 
+            # Presentation of allocations, for the fairness of holds. A stream
+            # with RSP_SLOTS responses not yet taken may be held for as long as
+            # they stay, so its wait starts again once a slot is free.
+            for s, ticket in enumerate(presented):
+                if len(self.scoreboard.expected[s]) >= build.rsp_slots:
+                    self.waiting_since[s] = None
+                elif ticket is not None and ticket.request.op in ALLOCATING and self.waiting_since[s] is None:
+                    self.waiting_since[s] = self.cycle
+                    self.overtaken[s] = 0
+
             # Acceptances, at most one per cycle
             accepted = valid & req_ready
             if accepted & (accepted - 1):
                 raise TestbenchError(f"streams 0x{accepted:x} were all accepted at cycle {self.cycle}")
             if accepted:
                 s = accepted.bit_length() - 1
+                self._note_fairness(s, presented[s])
                 self.scoreboard.on_accept(self.cycle, presented[s])
                 self.drivers[s].accepted()
                 self.last_progress = self.cycle
@@ -583,6 +670,21 @@ class Env:
             waiting = self.scoreboard.outstanding() or any(d.current is not None for d in self.drivers)
             if waiting and self.cycle - self.last_progress > HANG_CYCLES:
                 raise TestbenchError(self._hang_report())
+
+    def _note_fairness(self, stream: int, ticket: Ticket) -> None:
+        if ticket.request.op not in ALLOCATING:
+            return
+        waited = self.overtaken[stream]
+        if self.fairness_worst is None or waited > self.fairness_worst[0]:
+            detail = (
+                f"{ticket.request.describe()} on stream {stream}, presented at cycle {self.waiting_since[stream]} "
+                f"and accepted at cycle {self.cycle}"
+            )
+            self.fairness_worst = (waited, detail)
+        self.waiting_since[stream] = None
+        for other in range(self.streams):
+            if other != stream and self.waiting_since[other] is not None:
+                self.overtaken[other] += 1
 
     def _hang_report(self) -> str:
         lines = [f"no acceptance or response for {HANG_CYCLES} cycles (cycle {self.cycle})"]
@@ -711,7 +813,76 @@ class Env:
             return 0.0
         return (max(cycles) - min(cycles)) / (len(cycles) - 1)
 
+    def measure(self, figure: str, value: float, bound: float, detail: str = "") -> None:
+        """Keep the worst value of a figure for the check at the end of the test."""
+        if figure not in FIGURES:
+            raise ValueError(f"unknown figure {figure!r}")
+        previous = self.figures.get(figure)
+        higher_is_better = FIGURES[figure]
+        if previous is not None:
+            if previous[1] != bound:
+                raise ValueError(f"figure {figure!r} measured against bounds {previous[1]} and {bound}")
+            worse = value < previous[0] if higher_is_better else value > previous[0]
+            if not worse:
+                return
+        self.figures[figure] = (value, bound, detail)
+
+    def measure_latencies(self) -> None:
+        build = self.build
+        bounds = {Op.ALLOC: ("alloc latency", ALLOC_BOUND), Op.BATCH: ("batch latency", ALLOC_BOUND), Op.FREE: ("free latency", free_bound(build.max_order))}
+        # A batch that follows another batch of its order closely is kept as
+        # a figure of its own, because one known miss covers that case only.
+        last_batch: dict[int, int] = {}
+        for ticket in self.scoreboard.history:
+            if ticket.accept_cycle is None or ticket.request.op not in bounds:
+                continue
+            request = ticket.request
+            behind = False
+            if request.op == Op.BATCH:
+                previous = last_batch.get(request.order)
+                behind = previous is not None and ticket.accept_cycle - previous <= BATCH_FOLLOW_CYCLES
+                last_batch[request.order] = ticket.accept_cycle
+            if ticket.response_cycle is None:
+                continue
+            # The allocation bound holds whenever the blocks exist, so only OK allocations are timed
+            if request.op in ALLOCATING and ticket.expected_status != Status.OK:
+                continue
+            figure, bound = bounds[Op(request.op)]
+            if behind:
+                figure = "batch latency behind batch"
+            detail = f"{ticket.request.describe()} on stream {ticket.stream} accepted at cycle {ticket.accept_cycle}"
+            self.measure(figure, ticket.latency, bound, detail)
+        if self.fairness_worst is not None:
+            waited, detail = self.fairness_worst
+            self.measure("fairness", waited, fairness_bound(self.streams), detail)
+
+    def check_figures(self) -> None:
+        """Write every figure to the results file and fail on a miss that is not listed."""
+        log = self.dut._log
+        test = self.test_name
+        build = self.build.name
+        misses = []
+        for figure, (value, bound, detail) in self.figures.items():
+            outcome = judge(test, build, figure, value, bound)
+            record(outcome)
+            text = f"{figure} {format_value(value)} against {format_value(bound)}"
+            if outcome.status == "fail":
+                misses.append(f"{text} ({detail})")
+                log.error("TARGET MISSED %s on %s: %s, worst %s", test, build, text, detail)
+            elif outcome.status == "known":
+                log.warning("known miss %s on %s: %s, worst %s (%s)", test, build, text, detail, known_miss(test, build, figure).reason)
+            elif outcome.status == "listed-pass":
+                log.error(
+                    "LISTED KNOWN MISS NOW PASSES: %s on %s, %s. Remove its row from KNOWN_MISSES.", test, build, text
+                )
+            else:
+                log.info("target met: %s", text)
+        if misses:
+            raise TargetMiss(f"{test} on {build} missed: " + "; ".join(misses))
+
     async def finish(self) -> None:
         await self.settle()
         self.report()
         self.raise_error()
+        self.measure_latencies()
+        self.check_figures()

@@ -2,25 +2,25 @@
 
 from __future__ import annotations
 
-import cocotb
-
 from tkv_env import (
     ADDR_FREE,
     ADDR_ID,
     ADDR_PARAMS,
     ADDR_STATUS,
+    ADDR_WMARK_STATUS,
     BATCH_MAX,
     ID_VALUE,
     STATUS_IDLE,
     STATUS_INIT_BUSY,
     Env,
     Request,
+    tkv_test,
 )
 from tkv_model import Op, Status
 from tkv_traffic import carve, drain_pool, top_blocks
 
 
-@cocotb.test()
+@tkv_test()
 async def test_registers(dut):
     env = await Env.create(dut, seed=11, budget=20_000, name="registers")
     build = env.build
@@ -30,12 +30,12 @@ async def test_registers(dut):
     assert status & STATUS_IDLE, f"STATUS reads 0x{status:x} with no request in the engine"
 
     # Addresses outside the table
-    holes = [0x00C, 0x010, 0x0FC, 0x200, 0xFFC] + [ADDR_FREE + 4 * m for m in range(build.max_order, 16)]
+    holes = [0x01C, 0x034, 0x0FC, 0x200, 0xFFC] + [ADDR_FREE + 4 * m for m in range(build.max_order, 16)]
     for address in holes:
         assert await env.apb.read_error(address), f"read of unmapped address 0x{address:03x} did not return PSLVERR"
 
     # Every write is refused and changes nothing
-    for address in [ADDR_ID, ADDR_PARAMS, ADDR_STATUS, ADDR_FREE, ADDR_FREE + 4 * (build.max_order - 1), 0x00C]:
+    for address in [ADDR_ID, ADDR_PARAMS, ADDR_STATUS, ADDR_WMARK_STATUS, ADDR_FREE, ADDR_FREE + 4 * (build.max_order - 1)]:
         assert await env.apb.write_error(address, 0xFFFF_FFFF), f"write to 0x{address:03x} did not return PSLVERR"
     assert await env.apb.read(ADDR_ID) == ID_VALUE
     await env.check_params()
@@ -49,7 +49,7 @@ async def test_registers(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_alloc_every_order(dut):
     env = await Env.create(dut, seed=12, budget=40_000, name="alloc every order")
     build = env.build
@@ -73,7 +73,7 @@ async def test_alloc_every_order(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_split_example(dut):
     """An order-0 allocation from a lone order-3 block."""
     env = await Env.create(dut, seed=13, budget=80_000, name="split example")
@@ -101,7 +101,7 @@ async def test_split_example(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_batch_full(dut):
     env = await Env.create(dut, seed=14, budget=40_000, name="batch full")
     build = env.build
@@ -141,7 +141,7 @@ async def free_alternate(env: Env, pages: list[int], order: int, wanted: int) ->
     await env.settle()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_batch_capacity(dut):
     """Batches exactly at capacity and one block above it."""
     env = await Env.create(dut, seed=15, budget=200_000, name="batch capacity")
@@ -195,7 +195,7 @@ async def test_batch_capacity(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_bad_request(dut):
     env = await Env.create(dut, seed=16, budget=40_000, name="bad request")
     build = env.build
@@ -245,7 +245,7 @@ async def scattered_batches(env: Env, pages: list[int]) -> None:
     )
 
 
-@cocotb.test()
+@tkv_test()
 async def test_batch_scattered(dut):
     """Batches whose blocks sit one per leaf word, and one per summary word."""
     env = await Env.create(dut, seed=17, budget=400_000, name="batch scattered")

@@ -4,14 +4,10 @@ from __future__ import annotations
 
 import copy
 
-import cocotb
-
-from tkv_env import BATCH_MAX, Env, Request, Ticket
+from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_model import BuddyModel, Op, Status
+from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
 from tkv_traffic import drain_pool, top_blocks
-
-ALLOC_TARGET = 20
-THROUGHPUT_TARGET = 0.5
 
 
 def lane(env: Env, index: int) -> int:
@@ -22,10 +18,6 @@ def stagger(env: Env, index: int) -> int:
     """Presentation gap that lines requests on separate streams up one cycle
     apart. On one stream the queue does that already."""
     return index if env.streams > 1 else 0
-
-
-def free_target(env: Env) -> int:
-    return 2 * env.build.max_order + 8
 
 
 def clone(env: Env) -> BuddyModel:
@@ -124,7 +116,7 @@ async def reset_pool(env: Env) -> None:
     await drain_pool(env)
 
 
-@cocotb.test()
+@tkv_test()
 async def test_batch_free_alloc_sequence(dut):
     """A batch, a free of an unrelated order-3 block and an order-1 allocation, back to back."""
     env = await Env.create(dut, seed=51, budget=300_000, name="batch free alloc sequence")
@@ -174,7 +166,7 @@ async def test_batch_free_alloc_sequence(dut):
         else:
             env.expect(alloc, Status.NO_SPACE, [])
         rounds[variant] = alloc.latency
-        dut._log.info("%s: order-1 allocation latency %d cycles, target %d", variant, alloc.latency, ALLOC_TARGET)
+        dut._log.info("%s: order-1 allocation latency %d cycles, target %d", variant, alloc.latency, ALLOC_BOUND)
         await env.check_free_counts()
         await env.free_all()
 
@@ -182,7 +174,7 @@ async def test_batch_free_alloc_sequence(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_merges_with_split_tails(dut):
     """An allocation splits the lowest block at page 0, and the next request frees page 0."""
     env = await Env.create(dut, seed=52, budget=400_000, name="free merges with split tails")
@@ -259,7 +251,7 @@ async def test_free_merges_with_split_tails(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_exhaustion_during_coalesce(dut):
     """Allocations at an exhausted order right behind the two frees that refill it."""
     env = await Env.create(dut, seed=53, budget=600_000, name="exhaustion during coalesce")
@@ -327,7 +319,7 @@ async def test_exhaustion_during_coalesce(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_batch_fails_after_partial_find(dut):
     """Capacity of N-1 over several orders, a batch of N, then traffic that sees no change."""
     env = await Env.create(dut, seed=54, budget=600_000, name="batch fails after partial find")
@@ -432,7 +424,7 @@ class Alternator:
         return request
 
 
-@cocotb.test()
+@tkv_test()
 async def test_alternating_alloc_free(dut):
     """Allocate and free at one order on every stream, with the accepted rate measured."""
     env = await Env.create(dut, seed=55, budget=200_000, name="alternating alloc and free")
@@ -452,6 +444,7 @@ async def test_alternating_alloc_free(dut):
         cycles = tickets[-1].accept_cycle - tickets[0].accept_cycle
         rate = (len(tickets) - 1) / cycles if cycles else 0.0
         rates[order] = rate
+        env.measure("accepted per cycle", rate, 1 / CYCLES_PER_REQUEST_BOUND, f"order {order}, {len(tickets)} requests over {cycles} cycles")
         frees = [t.latency for t in tickets if t.request.op == Op.FREE]
         allocs = [t.latency for t in tickets if t.request.op == Op.ALLOC]
         dut._log.info(
@@ -461,10 +454,10 @@ async def test_alternating_alloc_free(dut):
             len(tickets),
             cycles,
             rate,
-            THROUGHPUT_TARGET,
+            1 / CYCLES_PER_REQUEST_BOUND,
         )
-        dut._log.info("  alloc latency %s, target %d", summary(allocs), ALLOC_TARGET)
-        dut._log.info("  free latency %s, target %d", summary(frees), free_target(env))
+        dut._log.info("  alloc latency %s, target %d", summary(allocs), ALLOC_BOUND)
+        dut._log.info("  free latency %s, target %d", summary(frees), free_bound(env.build.max_order))
         await env.check_free_counts()
         await env.free_all()
 
@@ -472,7 +465,7 @@ async def test_alternating_alloc_free(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_frees_behind_batch(dut):
     """Every stream frees back to back right behind a batch."""
     env = await Env.create(dut, seed=56, budget=300_000, name="frees behind a batch")
@@ -520,7 +513,7 @@ async def test_frees_behind_batch(dut):
                 len(frees),
                 spread,
                 summary(latencies),
-                free_target(env),
+                free_bound(env.build.max_order),
             )
             if case == "the batch's own blocks" and len(after) == len(frees):
                 if free_state(env.model) != snapshot:
@@ -529,5 +522,5 @@ async def test_frees_behind_batch(dut):
         await env.free_all()
 
     for case, latencies in behind.items():
-        dut._log.info("free latency behind a batch, %s: %s, target %d", case, summary(latencies), free_target(env))
+        dut._log.info("free latency behind a batch, %s: %s, target %d", case, summary(latencies), free_bound(env.build.max_order))
     await env.finish()

@@ -2,15 +2,13 @@
 
 from __future__ import annotations
 
-import cocotb
-
-from tkv_env import Env, Request
+from tkv_env import Env, Request, tkv_test
 from tkv_helpers import other_stream, race
 from tkv_model import Op, Status
 from tkv_traffic import carve, drain_pool
 
 
-@cocotb.test()
+@tkv_test()
 async def test_merge_every_order(dut):
     env = await Env.create(dut, seed=21, budget=200_000, name="merge every order")
     build = env.build
@@ -42,7 +40,7 @@ async def test_merge_every_order(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_errors(dut):
     env = await Env.create(dut, seed=22, budget=60_000, name="free errors")
     build = env.build
@@ -69,7 +67,8 @@ async def test_free_errors(dut):
         cases.append((Request(Op.FREE, order=order, page=1), Status.MISALIGNED))
 
     # Pages that start no live block
-    cases.append((Request(Op.FREE, order=0, page=live[0] + 1), Status.NOT_ALLOCATED))
+    if live[0] + 1 not in env.model.live:
+        cases.append((Request(Op.FREE, order=0, page=live[0] + 1), Status.NOT_ALLOCATED))
     for page, order in env.model.initial_blocks[-3:]:
         if page not in env.model.live:
             cases.append((Request(Op.FREE, order=order, page=page), Status.NOT_ALLOCATED))
@@ -107,7 +106,7 @@ async def test_free_errors(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_double_free_back_to_back(dut):
     """Two frees of one block in consecutive cycles, at every order."""
     env = await Env.create(dut, seed=23, budget=80_000, name="double free back to back")
@@ -141,7 +140,7 @@ async def test_double_free_back_to_back(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_buddy_back_to_back(dut):
     """A free followed by a free of its buddy merges, on a drained pool."""
     env = await Env.create(dut, seed=24, budget=400_000, name="free buddy back to back")

@@ -2,9 +2,7 @@
 
 from __future__ import annotations
 
-import cocotb
-
-from tkv_env import BATCH_MAX, Env, Request
+from tkv_env import BATCH_MAX, Env, Request, tkv_test
 from tkv_helpers import first_of, race
 from tkv_model import Op, Status
 from tkv_traffic import carve, drain_pool
@@ -17,18 +15,23 @@ def race_orders(env: Env) -> list[int]:
     return sorted({0, 1, top - 1})
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_meets_alloc_of_buddy(dut):
     """A free of X next to an allocation that takes the buddy of X."""
     env = await Env.create(dut, seed=31, budget=600_000, name="free meets alloc of buddy")
     await drain_pool(env)
     seen = {"free first": [], "alloc first": []}
 
+    same_cycle = {"free first": 0, "alloc first": 0}
+
     for order in race_orders(env):
-        for offset in OFFSETS:
+        # Both streams take each role, so a same-cycle pair meets the arbiter both ways
+        for offset, stream in [(offset, 0) for offset in OFFSETS] + [(0, 1 % env.streams)]:
             block, buddy = await carve(env, order)
-            free, alloc = await race(env, Request(Op.FREE, order=order, page=block), Request(Op.ALLOC, order=order), offset)
+            free, alloc = await race(env, Request(Op.FREE, order=order, page=block), Request(Op.ALLOC, order=order), offset, stream)
             gap = abs(alloc.accept_cycle - free.accept_cycle)
+            if offset == 0 and env.streams > 1:
+                same_cycle["free first" if first_of(free, alloc) is free else "alloc first"] += 1
             env.expect(free, Status.OK)
             if first_of(free, alloc) is free:
                 # The free merges with the buddy and the allocation splits the result
@@ -45,6 +48,8 @@ async def test_free_meets_alloc_of_buddy(dut):
     # The front end may hold a request back, so consecutive acceptance is
     # reported and not required. Both orders must occur.
     dut._log.info("acceptance gaps seen: %s", seen)
+    # The arbiter may favour one kind, so a missing order is reported, not failed
+    dut._log.info("pairs presented in the same cycle, by acceptance order: %s", same_cycle)
     for case, gaps in seen.items():
         if not gaps:
             env.fail(f"no attempt was accepted with the {case}")
@@ -52,7 +57,7 @@ async def test_free_meets_alloc_of_buddy(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_then_alloc_needs_merge(dut):
     """The allocation can only be served by the block that the free merges."""
     env = await Env.create(dut, seed=32, budget=600_000, name="free then alloc needs merge")
@@ -92,7 +97,7 @@ async def test_free_then_alloc_needs_merge(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_judged_before_younger_alloc(dut):
     """A free of a free block next to an allocation that takes that block."""
     env = await Env.create(dut, seed=33, budget=600_000, name="free judged before younger alloc")
@@ -113,7 +118,7 @@ async def test_free_judged_before_younger_alloc(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_free_below_queue_head(dut):
     """A free below the lowest free block, then allocations."""
     env = await Env.create(dut, seed=34, budget=100_000, name="free below queue head")
@@ -122,7 +127,13 @@ async def test_free_below_queue_head(dut):
     tickets = [env.send(Request(Op.BATCH, order=0, count=BATCH_MAX), i % env.streams) for i in range(8)]
     await env.settle()
     pages = sorted(p for t in tickets for p in t.pages)
-    for page in (pages[2], pages[70], pages[5]):
+    for index in (2, 70, 5):
+        # Below every free order-0 block, with a live buddy so that it stays at order 0
+        free = env.model.free_blocks(0)
+        candidates = [p for p in pages if env.model.live.get(p) == 0 and env.model.live.get(p ^ 1) == 0 and (not free or p < free[0])]
+        if not candidates:
+            env.fail("no allocated order-0 block lies below the free order-0 blocks")
+        page = candidates[min(index, len(candidates) - 1)]
         env.expect(await env.do(Request(Op.FREE, order=0, page=page)), Status.OK)
         ticket = await env.do(Request(Op.ALLOC, order=0))
         env.expect(ticket, Status.OK, [page])
@@ -143,7 +154,7 @@ async def test_free_below_queue_head(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_frees_back_to_back_all_streams(dut):
     """Every stream frees without a gap, with the free latency measured."""
     env = await Env.create(dut, seed=35, budget=100_000, name="frees back to back")

@@ -2,10 +2,9 @@
 
 from __future__ import annotations
 
-import cocotb
-
-from tkv_env import Env, Request
+from tkv_env import Env, Request, tkv_test
 from tkv_model import Op
+from tkv_targets import CYCLES_PER_REQUEST_BOUND
 from tkv_traffic import RandomTraffic
 
 BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
@@ -19,7 +18,7 @@ async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
     return traffic
 
 
-@cocotb.test()
+@tkv_test()
 async def test_random_mixed(dut):
     env = await Env.create(dut, seed=41, budget=40 * 1000 + 60 * 1500, name="random mixed")
     ops = env.build.random_ops
@@ -29,7 +28,9 @@ async def test_random_mixed(dut):
     env.set_backpressure([1.0] * env.streams)
     await run_traffic(env, ops // 3, seed=411)
     accepted = [t for t in env.scoreboard.history if t.accept_cycle is not None]
-    dut._log.info("back-to-back phase: %.2f cycles per accepted request", env.throughput(accepted))
+    rate = env.throughput(accepted)
+    dut._log.info("back-to-back phase: %.2f cycles per accepted request", rate)
+    env.measure("cycles per request", rate, CYCLES_PER_REQUEST_BOUND, f"back-to-back phase, {len(accepted)} requests")
     await env.check_free_counts()
 
     # Random gaps and response backpressure
@@ -38,6 +39,7 @@ async def test_random_mixed(dut):
     start = len(env.scoreboard.history)
     await run_traffic(env, ops - ops // 3, seed=412)
     phase = env.scoreboard.history[start:]
+    # Gaps and backpressure put this phase outside the throughput target, so it is only logged
     dut._log.info("random phase: %.2f cycles per accepted request", env.throughput(phase))
     statuses = {}
     for ticket in env.scoreboard.history:
@@ -50,7 +52,7 @@ async def test_random_mixed(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_reset_under_traffic(dut):
     env = await Env.create(dut, seed=42, budget=40 * 1000 + 30 * 1500, name="reset under traffic")
     ops = env.build.random_ops // 2
@@ -78,7 +80,7 @@ async def test_reset_under_traffic(dut):
     await env.finish()
 
 
-@cocotb.test()
+@tkv_test()
 async def test_response_slots(dut):
     """A stream whose responses are not taken stops at RSP_SLOTS, and the others go on."""
     env = await Env.create(dut, seed=43, budget=40_000, name="response slots")
