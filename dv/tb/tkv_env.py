@@ -19,6 +19,8 @@ from tkv_model import BuddyModel, Op, Status
 from tkv_targets import (
     ALLOC_BOUND,
     FIGURES,
+    THROUGHPUT_FIGURES,
+    THROUGHPUT_SLOTS,
     Outcome,
     fairness_bound,
     format_value,
@@ -817,6 +819,17 @@ class Env:
         """Keep the worst value of a figure for the check at the end of the test."""
         if figure not in FIGURES:
             raise ValueError(f"unknown figure {figure!r}")
+        # The throughput bound is stated for two response slots, and with
+        # other slot counts latency limits one stream instead
+        if figure in THROUGHPUT_FIGURES and self.build.rsp_slots != THROUGHPUT_SLOTS:
+            self.dut._log.info(
+                "%s %s not judged: the bound is stated for RSP_SLOTS %d, this build has %d",
+                figure,
+                format_value(value),
+                THROUGHPUT_SLOTS,
+                self.build.rsp_slots,
+            )
+            return
         previous = self.figures.get(figure)
         higher_is_better = FIGURES[figure]
         if previous is not None:

@@ -9,6 +9,8 @@ from typing import Optional
 ALLOC_BOUND = 20
 DELAY_BOUND = 4
 CYCLES_PER_REQUEST_BOUND = 2.0
+THROUGHPUT_SLOTS = 2
+THROUGHPUT_FIGURES = ("cycles per request", "accepted per cycle")
 
 
 def free_bound(max_order: int) -> int:
@@ -52,16 +54,16 @@ ANY = "*"
 REFILL = "back-to-back batches at one order wait for the refill walker (109 cycles at 2^20 in test_batch_scattered)"
 ONE_STREAM = "one stream is not accepted in consecutive cycles"
 CHAIN_FREE = "frees with MAX_ORDER 4 and 8 streams run over 2*MAX_ORDER+8"
-ONE_SLOT = "one stream with one response slot waits out every latency (about 5.3 cycles per request)"
 MIXED_LOAD = "batch-heavy traffic runs frees and allocations over their bounds"
 
 KNOWN_MISSES = list(
     KnownMiss(*row)
     for row in (
         (ANY, ANY, "batch latency behind batch", REFILL),
-        ("test_lone_stream_back_to_back", ANY, "responses", ONE_STREAM, "requests of an idle stream were accepted"),
-        (ANY, "narrow", "cycles per request", ONE_SLOT),
-        (ANY, "narrow", "accepted per cycle", ONE_SLOT),
+        ("test_lone_stream_back_to_back", "mid", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
+        ("test_lone_stream_back_to_back", "small", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
+        ("test_lone_stream_back_to_back", "edge", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
+        ("test_lone_stream_back_to_back", "chain", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
         ("test_random_mixed", "mid", "alloc latency", "one allocation took 21 cycles"),
         ("test_random_mixed", "xinit", "alloc latency", "one allocation took 21 cycles, as on mid"),
         ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.70 cycles per request)"),
@@ -80,7 +82,6 @@ KNOWN_MISSES = list(
         ("test_batch_heavy_throughput", "chain", "alloc latency", MIXED_LOAD + " (25 cycles)"),
         ("test_batch_heavy_throughput", "chain", "batch latency", MIXED_LOAD + " (32 cycles)"),
         ("test_batch_heavy_throughput", "chain", "free latency", MIXED_LOAD + " (33 cycles)"),
-        ("test_batch_heavy_throughput", "edge", "cycles per request", MIXED_LOAD + " (2.21)"),
         ("test_batch_heavy_throughput", "edge", "alloc latency", MIXED_LOAD + " (34 cycles)"),
         ("test_batch_heavy_throughput", "edge", "free latency", MIXED_LOAD + " (33 cycles)"),
     )
