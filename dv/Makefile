@@ -7,7 +7,7 @@ ROOT_DIR := $(abspath $(DV_DIR)/..)
 BUILD_ROOT := $(ROOT_DIR)/build
 
 BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
-TEST_MODULES := test_tkv_alloc,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner
+TEST_MODULES := test_tkv_alloc,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner,test_tkv_regs
 
 ifeq ($(BUILD),)
 

@@ -64,7 +64,7 @@ BUILDS = {
         random_ops=800,
         reset_rounds=1,
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
-        "|test_alternating_alloc_free|test_frees_behind_batch",
+        "|test_alternating_alloc_free|test_frees_behind_batch|test_reg_reset_values|test_reg_watermark_thresholds",
     ),
     "small": Build(
         "small",
@@ -89,7 +89,7 @@ BUILDS = {
         random_init=True,
         verilator_flags=("--x-initial", "unique", "--x-assign", "unique"),
         tests="test_registers|test_alloc_every_order|test_free_errors|test_free_meets_alloc_of_buddy"
-        "|test_random_mixed|test_reset_under_traffic",
+        "|test_random_mixed|test_reset_under_traffic|test_reg_reset_values",
     ),
 }
 

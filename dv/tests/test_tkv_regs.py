@@ -1,0 +1,1099 @@
+"""Register block at the top level, checked through APB against the register model."""
+
+from __future__ import annotations
+
+import random
+from typing import Callable, Optional
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tkv_apb import RegisterPort, Transfer
+from tkv_env import BATCH_MAX, Env, Request, TestbenchError, Ticket
+from tkv_model import BuddyModel, Op, Status
+from tkv_reg_model import (
+    AVAIL,
+    CTRL,
+    CTRL_REINIT,
+    ERR_DROPPED,
+    ERR_INFO,
+    ERR_LEVEL,
+    ERR_PAGE,
+    ERR_POP,
+    FREE,
+    IRQ_ALL,
+    IRQ_DROPPED,
+    IRQ_ENABLE,
+    IRQ_ERROR,
+    IRQ_INIT_DONE,
+    IRQ_LOW_WATER,
+    IRQ_STATUS,
+    LOG_DEPTH,
+    DROPPED_MAX,
+    RSV_BASE,
+    RSV_COUNT,
+    STATUS,
+    STATUS_IDLE,
+    STATUS_INIT_BUSY,
+    WMARK,
+    WMARK_STATUS,
+    Access,
+    RegisterModel,
+    error_record,
+    merge_bytes,
+)
+from tkv_traffic import RandomTraffic, drain_pool
+
+# AVAIL_m may trail the free counts by up to 8 cycles, and a read may show
+# the state of the cycle before its access phase.
+AVAIL_SETTLE = 9
+
+
+class Bench:
+    """Environment, register port and register model of one test."""
+
+    def __init__(self, env: Env, seed: int):
+        self.env = env
+        build = env.build
+        self.port = RegisterPort(env, seed)
+        self.regs = RegisterModel(build.num_pages, build.max_order, build.num_streams, build.num_rsv, build.rsp_slots, build.reserved)
+        self.rng = random.Random(seed + 1)
+        self.history_start = len(env.scoreboard.history)
+        self.reinit_cycle: Optional[int] = None
+        self.reinit_durations: list[int] = []
+        self.last_reinit = (0, 0)
+
+    @classmethod
+    async def create(cls, dut, seed: int, budget: int, name: str) -> "Bench":
+        env = await Env.create(dut, seed=seed, budget=budget, name=name)
+        return cls(env, seed)
+
+    @property
+    def model(self) -> BuddyModel:
+        return self.env.model
+
+    @property
+    def build(self):
+        return self.env.build
+
+    def fail(self, message: str) -> None:
+        self.env.fail(message)
+
+    # Register access with the model
+
+    async def write(self, address: int, data: int, strobe: int = 0xF, at: Optional[int] = None) -> tuple[Transfer, dict]:
+        transfer = await self.port.write(address, data, strobe, at)
+        effects = self.regs.write(address, data, strobe, self.model)
+        return transfer, effects
+
+    async def expect_read(self, address: int, expected: int, what: str = "") -> int:
+        value = await self.port.read(address)
+        if value != expected:
+            self.fail(f"{self.regs.name(address)} reads 0x{value:x}, expected 0x{expected:x}{what}")
+        return value
+
+    async def check_irq(self, what: str = "") -> int:
+        value = await self.port.read(IRQ_STATUS)
+        problem = self.regs.irq_check(value)
+        if problem:
+            self.fail(problem + what)
+        return value
+
+    async def check_all(self, what: str = "") -> None:
+        """Read every register and compare it with the model at rest."""
+        regs = self.regs
+        addresses = [register.address for register in regs.registers]
+        values = await self.port.read_many(addresses)
+        problems = []
+        for address, value in zip(addresses, values):
+            if address == IRQ_STATUS:
+                problem = regs.irq_check(value)
+                if problem:
+                    problems.append(problem)
+                continue
+            expected = regs.expected(address, self.model)
+            if expected is not None and value != expected:
+                problems.append(f"{regs.name(address)} reads 0x{value:x}, expected 0x{expected:x}")
+        if problems:
+            self.fail(f"register check{what} at cycle {self.env.cycle}: " + "; ".join(problems))
+
+    # Quiescence
+
+    def collect_errors(self) -> tuple[int, int]:
+        """Hand the error records of every request answered since the last
+        call to the log model."""
+        history = self.env.scoreboard.history
+        tickets = history[self.history_start :]
+        waiting = [t for t in tickets if not t.done]
+        if waiting:
+            raise TestbenchError(f"{len(waiting)} requests are still unanswered when the error log is checked")
+        self.history_start = len(history)
+        records = [record for record in map(error_record, tickets) if record is not None]
+        return self.regs.errors_found(records)
+
+    async def quiesce(self) -> None:
+        await self.env.settle()
+        await self.env.wait_idle()
+        await self.env.cycles(AVAIL_SETTLE)
+        self.collect_errors()
+        self.regs.note_low_water(self.model)
+
+    def after_reset(self) -> None:
+        self.regs.reset()
+        self.history_start = len(self.env.scoreboard.history)
+
+    # Error log
+
+    async def pop_all(self) -> int:
+        """Read and remove every record, checking each against the model."""
+        log = self.regs.log
+        level = await self.port.read(ERR_LEVEL)
+        if level != log.level:
+            self.fail(f"ERR_LEVEL reads {level}, the model has {log.level} records")
+        for index in range(level):
+            info, page = await self.port.read_many([ERR_INFO, ERR_PAGE])
+            problem = log.pop(info, page)
+            if problem:
+                self.fail(f"record {index} of {level}: {problem}")
+            # Only bit 0 of the write pops, so the other bits are random
+            await self.write(ERR_POP, self.rng.getrandbits(32) | 1)
+            await self.expect_read(ERR_LEVEL, level - index - 1, " after a pop")
+        info, page = await self.port.read_many([ERR_INFO, ERR_PAGE])
+        problem = log.pop(info, page)
+        if problem:
+            self.fail(problem)
+        return level
+
+    # Reinitialization
+
+    def guard_acceptance(self) -> None:
+        """Fail on any acceptance after the REINIT write until the pool is built."""
+        scoreboard = self.env.scoreboard
+        original = type(scoreboard).on_accept.__get__(scoreboard)
+
+        def guarded(cycle: int, ticket: Ticket) -> None:
+            if self.reinit_cycle is not None and cycle > self.reinit_cycle:
+                raise TestbenchError(
+                    f"stream {ticket.stream} {ticket.request.describe()} was accepted at cycle {cycle}, after the "
+                    f"REINIT write of cycle {self.reinit_cycle} and before STATUS.INIT_BUSY read 0"
+                )
+            original(cycle, ticket)
+
+        scoreboard.on_accept = guarded
+
+    async def reinit(self, second_write_at: Optional[float] = None, zero_write_at: Optional[float] = None, expected_cycles: int = 0) -> int:
+        """Write CTRL.REINIT, follow the rebuild and return its length in
+        cycles. The optional writes are placed at that share of
+        expected_cycles after the REINIT write."""
+        env = self.env
+        port = self.port
+        env.budget += env.init_budget()
+        self.guard_acceptance()
+        await self.write(IRQ_STATUS, IRQ_INIT_DONE)
+        # Availability passes through zero during the rebuild
+        if any(self.regs.wmark):
+            self.regs.irq_may |= IRQ_LOW_WATER
+
+        # The scoreboard worked out every accepted response at acceptance, so
+        # the model can move to the new pool as soon as the write is done.
+        transfer, effects = await self.write(CTRL, CTRL_REINIT)
+        if not effects.get("reinit"):
+            raise TestbenchError("the REINIT write was not modelled as one")
+        write_cycle = transfer.cycle
+        self.reinit_cycle = write_cycle
+        env.scoreboard.model = self.regs.pool_model()
+
+        first = True
+        last_busy = write_cycle
+        extra = []
+        if second_write_at is not None:
+            extra.append((write_cycle + int(second_write_at * expected_cycles), CTRL_REINIT))
+        if zero_write_at is not None:
+            extra.append((write_cycle + int(zero_write_at * expected_cycles), 0))
+        extra.sort()
+        while True:
+            if extra and env.cycle >= extra[0][0]:
+                _, data = extra.pop(0)
+                await port.write(CTRL, data)
+            irq, ctrl, status = await port.run([Transfer(IRQ_STATUS), Transfer(CTRL), Transfer(STATUS)])
+            busy = status.value & STATUS_INIT_BUSY
+            if any(t.error for t in (irq, ctrl, status)):
+                self.fail(f"register read returned PSLVERR during reinitialization at cycle {status.cycle}")
+            if first and not (busy and ctrl.value & CTRL_REINIT):
+                self.fail(
+                    f"CTRL reads 0x{ctrl.value:x} and STATUS 0x{status.value:x} at cycles {ctrl.cycle} and {status.cycle}, "
+                    f"right after the REINIT write of cycle {write_cycle}"
+                )
+            first = False
+            if busy and not ctrl.value & CTRL_REINIT:
+                self.fail(f"CTRL.REINIT read 0 at cycle {ctrl.cycle} and STATUS.INIT_BUSY 1 after it at cycle {status.cycle}")
+            if busy and irq.value & IRQ_INIT_DONE:
+                self.fail(f"IRQ_STATUS.INIT_DONE read 1 at cycle {irq.cycle} and STATUS.INIT_BUSY 1 after it at cycle {status.cycle}")
+            if not busy:
+                break
+            last_busy = status.cycle
+            if status.cycle - write_cycle > env.init_budget():
+                self.fail(f"STATUS.INIT_BUSY still reads 1 {status.cycle - write_cycle} cycles after the REINIT write")
+        done_cycle = status.cycle
+        self.reinit_cycle = None
+        self.regs.init_done()
+        self.last_reinit = (write_cycle, done_cycle)
+        await self.expect_read(CTRL, 0, " after the pool was built")
+
+        # No stream may be ready from the cycle after the write until the pool is built
+        for cycle in range(write_cycle + 1, last_busy):
+            ready = port.req_ready.get(cycle)
+            if ready is None:
+                self.fail(f"o_req_ready was not sampled in cycle {cycle}")
+            if ready:
+                self.fail(f"o_req_ready 0x{ready:x} in cycle {cycle}, after the REINIT write of cycle {write_cycle}")
+        duration = done_cycle - write_cycle
+        self.reinit_durations.append(duration)
+        blocks = len(self.model.initial_blocks)
+        env.dut._log.info(
+            "reinitialization of %d blocks took %d cycles from the write to the first STATUS read with INIT_BUSY 0",
+            blocks,
+            duration,
+        )
+        return duration
+
+
+def word_strobes() -> list[int]:
+    return list(range(16))
+
+
+def decode_error(build, rng: random.Random) -> Request:
+    choice = rng.randrange(4)
+    page = rng.getrandbits(32)
+    if choice == 0:
+        return Request(3, order=rng.randrange(16), count=rng.randrange(32), page=page)
+    if choice == 1:
+        return Request(rng.choice([Op.ALLOC, Op.BATCH, Op.FREE]), order=rng.randrange(build.max_order, 16), count=1, page=page)
+    if choice == 2:
+        return Request(Op.BATCH, order=rng.randrange(build.max_order), count=rng.choice([0, 17, 31]), page=page)
+    return Request(Op.FREE, order=rng.randrange(build.max_order), page=rng.randrange(build.num_pages, 1 << 32))
+
+
+def check_error(bench: Bench, rng: random.Random) -> Request:
+    """FREE of a block that is free at the moment, found in the engine."""
+    model = bench.model
+    orders = [m for m in range(bench.build.max_order) if model.free_count(m)]
+    order = rng.choice(orders)
+    page = rng.choice(model.free_blocks(order)[:32])
+    return Request(Op.FREE, order=order, page=page)
+
+
+# Reset values
+
+
+@cocotb.test()
+async def test_reg_reset_values(dut):
+    bench = await Bench.create(dut, seed=301, budget=4_000, name="register reset values")
+    env, port, regs = bench.env, bench.port, bench.regs
+
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after reset")
+    await bench.expect_read(STATUS, STATUS_IDLE, " after initialization")
+    await bench.check_all(" after reset")
+    if any(port.irq.values()):
+        env.fail("o_irq was high with IRQ_ENABLE at its reset value of 0")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_reset_restores(dut):
+    bench = await Bench.create(dut, seed=302, budget=20_000, name="register reset restores")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+
+    # Move every register away from its reset value
+    await bench.write(IRQ_ENABLE, IRQ_ALL)
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, rng.randrange(1, regs.wmark_mask + 1))
+    for i in range(build.num_rsv):
+        await bench.write(RSV_BASE + 4 * i, rng.getrandbits(32))
+        await bench.write(RSV_COUNT + 4 * i, rng.getrandbits(32))
+    for _ in range(LOG_DEPTH + 3):
+        env.send(decode_error(build, rng), rng.randrange(env.streams))
+    env.send(Request(Op.ALLOC, order=0))
+    await bench.quiesce()
+    await bench.check_all(" before the reset")
+    if regs.log.dropped != 3:
+        raise TestbenchError(f"the model dropped {regs.log.dropped} records, the test meant 3")
+
+    await env.reset()
+    bench.after_reset()
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after the second reset")
+    await bench.check_all(" after the second reset")
+    await env.cycles(2)
+    last = max(port.irq)
+    if port.irq[last]:
+        env.fail(f"o_irq is high at cycle {last} after reset cleared IRQ_ENABLE")
+    await env.finish()
+
+
+# Read, write and byte strobes
+
+
+@cocotb.test()
+async def test_reg_read_write(dut):
+    bench = await Bench.create(dut, seed=303, budget=30_000, name="register read and write")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+
+    # Plain storage registers, whole words and then every strobe pattern
+    storage = [r for r in regs.registers if r.access == Access.RW and r.address not in (CTRL, ERR_DROPPED, ERR_POP)]
+    patterns = [0xFFFF_FFFF, 0, 0xA5A5_A5A5, 0x5A5A_5A5A]
+    for register in storage:
+        for data in patterns + [rng.getrandbits(32)]:
+            await bench.write(register.address, data)
+            await bench.expect_read(register.address, regs.expected(register.address, bench.model), f" after writing 0x{data:08x}")
+        for strobe in word_strobes():
+            data = rng.getrandbits(32)
+            before = regs.expected(register.address, bench.model)
+            await bench.write(register.address, data, strobe)
+            expected = merge_bytes(before, data, strobe) & register.mask
+            if regs.expected(register.address, bench.model) != expected:
+                raise TestbenchError(f"model of {register.name} disagrees with the strobe rule")
+            await bench.expect_read(register.address, expected, f" after writing 0x{data:08x} with strobes 0x{strobe:x}")
+    await bench.check_all(" after the storage registers")
+
+    # Thresholds back to 0, so the interrupt bits below are not disturbed
+    for m in range(env.build.max_order):
+        await bench.write(WMARK + 4 * m, 0)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await bench.check_irq(" after clearing every bit")
+
+    # IRQ_STATUS is write-one-to-clear, byte 0 only
+    await env.reset()
+    bench.after_reset()
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE)
+    await bench.write(IRQ_STATUS, 0)
+    await bench.write(IRQ_STATUS, IRQ_INIT_DONE, strobe=0xE)
+    await bench.write(IRQ_STATUS, 0xFFFF_FFFF & ~IRQ_INIT_DONE)
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after writes that do not clear INIT_DONE")
+    await bench.write(IRQ_STATUS, IRQ_INIT_DONE, strobe=0x1)
+    await bench.expect_read(IRQ_STATUS, 0, " after INIT_DONE was cleared")
+
+    # CTRL writes that must not start a reinitialization
+    for data, strobe in [(0, 0xF), (0xFFFF_FFFE, 0xF), (0xFFFF_FFFF, 0xE), (CTRL_REINIT, 0x0)]:
+        await bench.write(CTRL, data, strobe)
+        await bench.expect_read(CTRL, 0, f" after writing 0x{data:08x} with strobes 0x{strobe:x}")
+        await bench.expect_read(STATUS, STATUS_IDLE, f" after writing CTRL 0x{data:08x} with strobes 0x{strobe:x}")
+    await env.cycles(8)
+    await bench.expect_read(IRQ_STATUS, 0, " after CTRL writes that start nothing")
+
+    # ERR_POP reads zero and pops only on bit 0 of byte 0
+    for _ in range(2):
+        await env.do(Request(3, order=1, page=bench.rng.getrandbits(32)))
+    await bench.quiesce()
+    for data, strobe in [(0xFFFF_FFFE, 0xF), (1, 0xE), (1, 0x0), (0, 0xF)]:
+        await bench.write(ERR_POP, data, strobe)
+        await bench.expect_read(ERR_POP, 0)
+        await bench.expect_read(ERR_LEVEL, 2, f" after an ERR_POP write of 0x{data:08x} with strobes 0x{strobe:x}")
+    await bench.check_all(" with two records")
+    await bench.pop_all()
+    await bench.write(ERR_POP, 1)
+    await bench.expect_read(ERR_LEVEL, 0, " after a pop of an empty log")
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+# PSLVERR
+
+
+@cocotb.test()
+async def test_reg_slverr(dut):
+    bench = await Bench.create(dut, seed=304, budget=40_000, name="register errors")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+
+    # State that a stray write would show: records, thresholds, an enable
+    await env.do(Request(3, order=2, page=0x1234_5678))
+    await env.do(Request(Op.FREE, order=0, page=build.num_pages))
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, 1 + m)
+    await bench.write(IRQ_ENABLE, IRQ_ERROR)
+    await bench.quiesce()
+    await bench.check_all(" before the error accesses")
+
+    transfers: list[Transfer] = []
+    for address in regs.unmapped_addresses():
+        transfers.append(Transfer(address))
+        transfers.append(Transfer(address, write=True, data=0xFFFF_FFFF, strobe=rng.choice([0xF, 0x1, 0x8])))
+    for register in regs.registers:
+        for offset in (1, 2, 3):
+            transfers.append(Transfer(register.address + offset))
+            transfers.append(Transfer(register.address + offset, write=True, data=0xFFFF_FFFF))
+        if register.access == Access.RO:
+            transfers.append(Transfer(register.address, write=True, data=0xFFFF_FFFF))
+            transfers.append(Transfer(register.address, write=True, data=0, strobe=rng.randrange(1, 16)))
+    for start in range(0, len(transfers), 64):
+        await port.run(transfers[start : start + 64])
+    missed = [t for t in transfers if not t.error]
+    if missed:
+        listing = ", ".join(f"{'write' if t.write else 'read'} 0x{t.address:03x}" for t in missed[:12])
+        env.fail(f"{len(missed)} of {len(transfers)} accesses that must fail returned no PSLVERR: {listing}")
+    dut._log.info("%d accesses returned PSLVERR as required", len(transfers))
+
+    # Nothing changed, including no pop, clear or reinitialization
+    await env.cycles(8)
+    await bench.check_all(" after the error accesses")
+    await bench.pop_all()
+    await env.finish()
+
+
+# Free counts, availability and thresholds under traffic
+
+
+async def sample_under_traffic(bench: Bench, stop: list) -> int:
+    """Read counts while traffic runs. They move, so only their bounds are checked."""
+    build = bench.build
+    reads = 0
+    while not stop:
+        m = bench.rng.randrange(build.max_order)
+        status, free, avail, level, wmark = await bench.port.read_many([STATUS, FREE + 4 * m, AVAIL + 4 * m, ERR_LEVEL, WMARK_STATUS])
+        reads += 5
+        if status & STATUS_INIT_BUSY:
+            bench.fail(f"STATUS reads 0x{status:x} during traffic")
+        if avail > build.num_pages >> m or free > build.num_pages >> m:
+            bench.fail(f"FREE_{m} {free} or AVAIL_{m} {avail} exceeds the {build.num_pages >> m} order-{m} blocks of the pool")
+        if level > LOG_DEPTH:
+            bench.fail(f"ERR_LEVEL reads {level}")
+        if wmark >> build.max_order:
+            bench.fail(f"WMARK_STATUS reads 0x{wmark:x}, with bits at or above MAX_ORDER")
+        await bench.env.cycles(bench.rng.randrange(1, 20))
+    return reads
+
+
+@cocotb.test()
+async def test_reg_counts_after_traffic(dut):
+    bench = await Bench.create(dut, seed=305, budget=120_000, name="register counts after traffic")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+    rounds = 4
+    traffic = RandomTraffic(env, 0, seed=3051)
+    env.set_gaps(0, 3)
+    env.set_backpressure([rng.choice([1.0, 0.7, 0.4]) for _ in range(env.streams)])
+
+    for index in range(rounds):
+        # Thresholds around the current availability
+        for m in range(build.max_order):
+            capacity = regs.avail(bench.model, m)
+            value = rng.choice([0, capacity // 2, capacity, capacity + 1, rng.randrange(regs.wmark_mask + 1)])
+            await bench.write(WMARK + 4 * m, value)
+        # AVAIL can dip below a threshold for a moment while traffic runs
+        if any(regs.wmark):
+            regs.irq_may |= IRQ_LOW_WATER
+
+        stop: list = []
+        sampler = cocotb.start_soon(sample_under_traffic(bench, stop))
+        traffic.ops += build.random_ops // rounds
+        traffic.start()
+        await env.settle()
+        stop.append(True)
+        await sampler
+
+        await bench.quiesce()
+        await env.check_free_counts()
+        await bench.check_all(f" after traffic round {index}")
+        dut._log.info(
+            "round %d: %d requests, log level %d, %d dropped, AVAIL %s",
+            index,
+            env.scoreboard.applied,
+            regs.log.level,
+            regs.log.dropped,
+            [regs.avail(bench.model, m) for m in range(build.max_order)],
+        )
+        await bench.pop_all()
+        await bench.write(ERR_DROPPED, 0)
+        await bench.write(IRQ_STATUS, IRQ_ALL)
+        await bench.check_all(f" after clearing round {index}")
+    traffic.stop()
+
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, 0)
+    await env.free_all()
+    await bench.quiesce()
+    await bench.check_all(" after every block was freed")
+    await env.finish()
+
+
+async def wait_answered(bench: Bench, ticket: Ticket) -> None:
+    while not ticket.done:
+        await RisingEdge(bench.env.dut.i_clk)
+        bench.env.raise_error()
+
+
+@cocotb.test()
+async def test_reg_avail_lag(dut):
+    bench = await Bench.create(dut, seed=306, budget=30_000, name="availability lag")
+    env, port, regs = bench.env, bench.port, bench.regs
+    build = env.build
+    rng = bench.rng
+    env.set_backpressure([1.0] * env.streams)
+
+    steps = []
+    for order in range(build.max_order):
+        steps.append(Request(Op.ALLOC, order=order))
+        steps.append(Request(Op.BATCH, order=order, count=rng.randint(2, BATCH_MAX)))
+    live: list[tuple[int, int]] = []
+    measured = 0
+    for request in steps + [None] * (3 * build.max_order):
+        if request is None:
+            if not live:
+                break
+            page, order = live.pop(rng.randrange(len(live)))
+            request = Request(Op.FREE, order=order, page=page)
+        await env.settle()
+        order = request.order
+        before = regs.avail(bench.model, order)
+
+        # The threshold sits so that this request flips WMARK_STATUS bit order
+        threshold = before + 1 if request.op == Op.FREE else before
+        await bench.write(WMARK + 4 * order, threshold)
+        regs.irq_may |= IRQ_LOW_WATER
+
+        ticket = env.send(request, rng.randrange(env.streams))
+        await wait_answered(bench, ticket)
+        if ticket.status != Status.OK:
+            env.fail(f"{request.describe()} returned {ticket.status} in the lag test")
+        if request.op != Op.FREE:
+            live.extend((page, order) for page in ticket.pages)
+
+        addresses = [AVAIL + 4 * m for m in range(build.max_order)] + [WMARK_STATUS]
+        transfers = await port.run([Transfer(a) for a in addresses], at=ticket.response_cycle + AVAIL_SETTLE)
+        for transfer in transfers:
+            expected = regs.expected(transfer.address, bench.model)
+            if transfer.value != expected:
+                env.fail(
+                    f"{regs.name(transfer.address)} reads 0x{transfer.value:x} at cycle {transfer.cycle}, expected 0x{expected:x}, "
+                    f"{transfer.cycle - ticket.response_cycle} cycles after the response to {request.describe()}"
+                )
+        if not (transfers[-1].value >> order & 1) == (request.op != Op.FREE):
+            env.fail(f"WMARK_STATUS 0x{transfers[-1].value:x} did not flip bit {order} for {request.describe()}")
+        await bench.write(WMARK + 4 * order, 0)
+        measured += 1
+    dut._log.info("%d requests each checked AVAIL and WMARK_STATUS %d cycles after the response", measured, AVAIL_SETTLE)
+    await bench.quiesce()
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+async def threshold_grid(bench: Bench, what: str) -> int:
+    """Thresholds at 0, at the availability and one either side, at the
+    order's block count and above it, per order and for all orders at once."""
+    env, port, regs = bench.env, bench.port, bench.regs
+    build = env.build
+    checks = 0
+    capacities = [regs.avail(bench.model, m) for m in range(build.max_order)]
+
+    for m in range(build.max_order):
+        capacity = capacities[m]
+        limit = build.num_pages >> m
+        values = {0, 1, capacity, capacity + 1, 16, 17, limit, limit + 1, regs.wmark_mask}
+        if capacity:
+            values.add(capacity - 1)
+        for value in sorted(values):
+            await bench.write(WMARK + 4 * m, value)
+            reporting = capacity < value
+            if value == 0 and reporting or value > limit and not reporting:
+                raise TestbenchError(f"the model reports {reporting} for threshold {value} of order {m}")
+            avail, status = await port.read_many([AVAIL + 4 * m, WMARK_STATUS])
+            if avail != capacity:
+                env.fail(f"AVAIL_{m} reads {avail}, the model has {capacity}{what}")
+            if status != (reporting << m):
+                env.fail(f"WMARK_STATUS reads 0x{status:x} with WMARK_{m} {value} and AVAIL_{m} {capacity}, expected 0x{reporting << m:x}{what}")
+
+            # A level that is still low sets LOW_WATER again in the cycle of the clearing write
+            await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
+            irq = await port.read(IRQ_STATUS)
+            if bool(irq & IRQ_LOW_WATER) != reporting:
+                env.fail(
+                    f"IRQ_STATUS.LOW_WATER reads {irq >> 2 & 1} after a clear with WMARK_{m} {value} and AVAIL_{m} {capacity}{what}"
+                )
+            checks += 1
+        await bench.write(WMARK + 4 * m, 0)
+
+    all_orders = (1 << build.max_order) - 1
+    for offset, expected in ((0, 0), (1, all_orders)):
+        for m in range(build.max_order):
+            await bench.write(WMARK + 4 * m, capacities[m] + offset)
+        await bench.expect_read(WMARK_STATUS, expected, f" with every threshold at AVAIL + {offset}{what}")
+        checks += 1
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, 0)
+    await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
+    await bench.check_irq(what)
+    return checks
+
+
+@cocotb.test()
+async def test_reg_watermark_thresholds(dut):
+    bench = await Bench.create(dut, seed=307, budget=40_000, name="watermark thresholds")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+
+    checks = await threshold_grid(bench, " on the initial pool")
+
+    # Shape small and zero availabilities: drain, then give a few blocks back
+    await drain_pool(env)
+    live = sorted(bench.model.live.items())
+    for page, order in rng.sample(live, min(len(live), 5)):
+        env.send(Request(Op.FREE, order=order, page=page))
+    for order in range(min(3, build.max_order)):
+        env.send(Request(Op.ALLOC, order=order))
+    await bench.quiesce()
+    checks += await threshold_grid(bench, " on a nearly empty pool")
+    dut._log.info("%d threshold settings checked", checks)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+# Error log
+
+
+@cocotb.test()
+async def test_reg_error_log_codes(dut):
+    bench = await Bench.create(dut, seed=308, budget=60_000, name="error log codes")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+    top = build.max_order - 1
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+
+    def stream() -> int:
+        return rng.randrange(env.streams)
+
+    async def group(requests: list[tuple[Request, Status]]) -> None:
+        for request, status in requests:
+            ticket = await env.do(request, stream())
+            env.expect(ticket, status)
+        await bench.quiesce()
+        await bench.check_all(" with records in the log")
+        await bench.pop_all()
+        await bench.check_all(" after the records were read")
+        await bench.write(IRQ_STATUS, IRQ_ERROR)
+        await bench.check_irq(" after ERROR was cleared")
+
+    await group(
+        [
+            (Request(3, order=1, count=3, page=0xDEAD_BEEF), Status.BAD_REQUEST),
+            (Request(Op.ALLOC, order=build.max_order, page=0x0000_0001), Status.BAD_REQUEST),
+            (Request(Op.ALLOC, order=15, page=0x8000_0000), Status.BAD_REQUEST),
+            (Request(Op.BATCH, order=0, count=0, page=0x1234_5678), Status.BAD_REQUEST),
+            (Request(Op.BATCH, order=1, count=BATCH_MAX + 1, page=0xFFFF_FFFF), Status.BAD_REQUEST),
+            (Request(Op.BATCH, order=top, count=31), Status.BAD_REQUEST),
+            (Request(Op.FREE, order=build.max_order, page=build.num_pages), Status.BAD_REQUEST),
+        ]
+    )
+    await group(
+        [
+            (Request(Op.FREE, order=0, page=build.num_pages), Status.BAD_RANGE),
+            (Request(Op.FREE, order=3, page=0xFFFF_FFFF), Status.BAD_RANGE),
+            (Request(Op.FREE, order=2, page=6), Status.MISALIGNED),
+            (Request(Op.FREE, order=top, page=1 << (top - 1)), Status.MISALIGNED),
+        ]
+    )
+
+    # Check errors: free blocks, a reserved page and a live block freed at the wrong order
+    free_order = max(m for m in range(build.max_order) if bench.model.free_count(m))
+    free_page = bench.model.free_blocks(free_order)[-1]
+    requests = [(Request(Op.FREE, order=free_order, page=free_page), Status.NOT_ALLOCATED)]
+    reserved = [page for page in range(build.num_pages) if bench.model.is_reserved(page)][:1]
+    if reserved:
+        requests.append((Request(Op.FREE, order=0, page=reserved[0]), Status.NOT_ALLOCATED))
+    ticket = await env.do(Request(Op.ALLOC, order=2), stream())
+    env.expect(ticket, Status.OK)
+    live = ticket.pages[0]
+    requests.append((Request(Op.FREE, order=1, page=live), Status.WRONG_ORDER))
+    requests.append((Request(Op.FREE, order=0, page=live), Status.WRONG_ORDER))
+    requests.append((Request(Op.FREE, order=0, page=live + 1), Status.NOT_ALLOCATED))
+    await group(requests)
+    ticket = await env.do(Request(Op.FREE, order=2, page=live))
+    env.expect(ticket, Status.OK)
+
+    # NO_SPACE is not an error
+    await drain_pool(env)
+    await env.do(Request(Op.ALLOC, order=0))
+    await env.do(Request(Op.BATCH, order=top, count=2))
+    await bench.quiesce()
+    await bench.expect_read(ERR_LEVEL, 0, " after NO_SPACE responses")
+    await bench.check_all(" after NO_SPACE responses")
+    await env.free_all()
+    await bench.quiesce()
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_error_log_overflow(dut):
+    bench = await Bench.create(dut, seed=309, budget=60_000, name="error log overflow")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+
+    # Decode errors back to back keep acceptance order, so the first eight stay
+    for index in range(LOG_DEPTH + 5):
+        env.send(decode_error(build, rng), index % env.streams)
+    await bench.quiesce()
+    if (regs.log.level, regs.log.dropped) != (LOG_DEPTH, 5):
+        raise TestbenchError(f"the model holds {regs.log.level} records and dropped {regs.log.dropped}")
+    await bench.check_all(" with a full log")
+
+    # The drop count saturates
+    for index in range(DROPPED_MAX + 10):
+        env.send(decode_error(build, rng), rng.randrange(env.streams))
+    await bench.quiesce()
+    await bench.expect_read(ERR_DROPPED, DROPPED_MAX, " after more drops than it counts")
+    await bench.check_all(" with a saturated drop count")
+
+    # Any write clears the drop count
+    await bench.write(ERR_DROPPED, 0x55)
+    await bench.expect_read(ERR_DROPPED, 0, " after a write of 0x55")
+    await bench.write(IRQ_STATUS, IRQ_DROPPED | IRQ_ERROR)
+    await bench.check_irq(" after clearing ERROR and DROPPED")
+
+    # Three pops make room for three of four check errors
+    for _ in range(3):
+        info, page = await port.read_many([ERR_INFO, ERR_PAGE])
+        problem = regs.log.pop(info, page)
+        if problem:
+            env.fail(problem)
+        await bench.write(ERR_POP, 1)
+    for index in range(4):
+        env.send(check_error(bench, rng), index % env.streams)
+    await bench.quiesce()
+    await bench.check_all(" after check errors filled the log again")
+    await bench.pop_all()
+    await bench.write(ERR_DROPPED, 0)
+
+    # A mixed burst on every stream enters in the order the errors are found
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    for index in range(LOG_DEPTH + 4):
+        request = decode_error(build, rng) if rng.random() < 0.5 else check_error(bench, rng)
+        env.send(request, index % env.streams)
+    await bench.quiesce()
+    await bench.check_all(" after a mixed burst")
+    await bench.pop_all()
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+# Interrupts
+
+
+def irq_rise(port: RegisterPort, after: int, before: int) -> Optional[int]:
+    for cycle in range(after + 1, before):
+        if port.irq.get(cycle) and not port.irq.get(cycle - 1):
+            return cycle
+    return None
+
+
+async def check_irq_window(bench: Bench, start: int, end: int, value: int, what: str) -> None:
+    while bench.env.cycle < end:
+        await bench.env.cycles(1)
+    for cycle in range(start, end + 1):
+        seen = bench.port.irq.get(cycle)
+        if seen != value:
+            bench.fail(f"o_irq is {seen} in cycle {cycle}, expected {value} {what}")
+
+
+async def submit_at(env: Env, request: Request, stream: int, cycle: int) -> Ticket:
+    """Present a request first in the given cycle."""
+    while env.cycle < cycle - 1:
+        await RisingEdge(env.dut.i_clk)
+        env.raise_error()
+    if env.cycle != cycle - 1:
+        raise TestbenchError(f"a request for cycle {cycle} was asked for at cycle {env.cycle}")
+    request.gap = 0
+    return env.send(request, stream)
+
+
+async def event_cycle(bench: Bench, bit: int, make: Callable[[], Request]) -> tuple[int, int]:
+    """Accept one request whose error raises bit, with only that bit
+    enabled, and return its acceptance cycle and the cycle of its event.
+    The bit is set at the close of the event cycle and o_irq follows one
+    cycle later, so o_irq rises two cycles after the event."""
+    env, port = bench.env, bench.port
+    await bench.write(IRQ_ENABLE, bit)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await env.cycles(4)
+    ticket = env.send(make())
+    await env.settle()
+    await env.cycles(40)
+    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    if rise is None:
+        bench.fail(f"o_irq did not rise within 40 cycles of {ticket.request.describe()} with IRQ_ENABLE 0x{bit:x}")
+    return ticket.accept_cycle, rise - 2
+
+
+async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latency: int, offset: int) -> int:
+    """Clear bit with a write placed offset cycles after the expected event
+    of one request, and check who wins. Returns the distance that was hit."""
+    env, port, regs = bench.env, bench.port, bench.regs
+    await env.settle()
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    regs.irq_may = 0
+    await env.cycles(4)
+    accept = env.cycle + 12
+    write_cycle = accept + latency + offset
+    clearing = cocotb.start_soon(port.write(IRQ_STATUS, bit, at=write_cycle))
+    ticket = await submit_at(env, make(), 0, accept)
+    await clearing
+    await env.settle()
+    await env.cycles(8)
+
+    # The event cycle shows on o_irq when the bit rose, and is taken from the calibration otherwise
+    rise = irq_rise(port, ticket.accept_cycle - 1, env.cycle)
+    event = rise - 2 if rise is not None else ticket.accept_cycle + latency
+    distance = write_cycle - event
+    value = await port.read(IRQ_STATUS)
+    expected = distance <= 0
+    if bool(value & bit) != expected:
+        env.fail(
+            f"IRQ_STATUS reads 0x{value:x} after a clear of 0x{bit:x} in cycle {write_cycle} and the event of "
+            f"{ticket.request.describe()} (accepted at {ticket.accept_cycle}) in cycle {event}; the bit should be "
+            f"{'set' if expected else 'clear'}"
+        )
+
+    # Bring the model to the same place
+    if distance > 0:
+        bench.collect_errors()
+        regs.write(IRQ_STATUS, bit, 0xF, bench.model)
+    else:
+        regs.write(IRQ_STATUS, bit, 0xF, bench.model)
+        bench.collect_errors()
+    return distance
+
+
+@cocotb.test()
+async def test_reg_irq(dut):
+    bench = await Bench.create(dut, seed=310, budget=40_000, name="interrupts")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+
+    # Enable and clear timing, with INIT_DONE left over from reset
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE)
+    transfer, _ = await bench.write(IRQ_ENABLE, IRQ_ALL & ~IRQ_INIT_DONE)
+    await check_irq_window(bench, transfer.cycle, transfer.cycle + 6, 0, "with INIT_DONE set and not enabled")
+    transfer, _ = await bench.write(IRQ_ENABLE, IRQ_INIT_DONE)
+    await check_irq_window(bench, transfer.cycle, transfer.cycle + 1, 0, "in the cycle after IRQ_ENABLE was written")
+    await check_irq_window(bench, transfer.cycle + 2, transfer.cycle + 8, 1, "from two cycles after INIT_DONE was enabled")
+    transfer, _ = await bench.write(IRQ_STATUS, IRQ_INIT_DONE)
+    await check_irq_window(bench, transfer.cycle, transfer.cycle + 1, 1, "up to the cycle after the clearing write")
+    await check_irq_window(bench, transfer.cycle + 2, transfer.cycle + 8, 0, "from two cycles after INIT_DONE was cleared")
+
+    # ERROR follows a record into the log
+    await bench.write(IRQ_ENABLE, IRQ_ERROR)
+    ticket = await env.do(Request(3, order=0, page=7))
+    await bench.quiesce()
+    await bench.check_irq(" after one record")
+    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    if rise is None:
+        env.fail("o_irq did not rise for an enabled ERROR event")
+    await bench.pop_all()
+
+    # LOW_WATER is set in every cycle of a low level, so a clear cannot take it away
+    await bench.write(IRQ_ENABLE, IRQ_LOW_WATER)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    start, _ = await bench.write(WMARK, regs.wmark_mask)
+    await bench.expect_read(WMARK_STATUS, 1)
+    clear, _ = await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
+    await bench.expect_read(IRQ_STATUS, IRQ_LOW_WATER, " after clearing LOW_WATER while WMARK_STATUS is not zero")
+    await check_irq_window(bench, start.cycle + 6, clear.cycle + 12, 1, "while AVAIL_0 is below WMARK_0 and LOW_WATER is enabled")
+    await bench.write(WMARK, 0)
+    clear, _ = await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
+    await bench.expect_read(IRQ_STATUS, 0, " after clearing LOW_WATER with every threshold at 0")
+    await check_irq_window(bench, clear.cycle + 2, clear.cycle + 8, 0, "after LOW_WATER was cleared")
+
+    # A record event in the cycle of the clearing write wins
+    distances = {}
+    kinds = [("decode", lambda: Request(3, order=rng.randrange(16), page=rng.getrandbits(32)))]
+    kinds.append(("check", lambda: check_error(bench, rng)))
+    for name, make in kinds:
+        accept, event = await event_cycle(bench, IRQ_ERROR, make)
+        latency = event - accept
+        bench.collect_errors()
+        await bench.pop_all()
+        dut._log.info("ERROR event of a %s error %d cycles after acceptance", name, latency)
+        for offset in (-1, 0, 1):
+            distance = await clear_race(bench, IRQ_ERROR, make, latency, offset)
+            distances.setdefault(("ERROR", name), []).append(distance)
+            await bench.pop_all()
+
+    # The same for DROPPED, with the log kept full
+    for _ in range(LOG_DEPTH):
+        env.send(Request(3, order=1))
+    await bench.quiesce()
+    for name, make in kinds:
+        accept, event = await event_cycle(bench, IRQ_DROPPED, make)
+        latency = event - accept
+        bench.collect_errors()
+        dut._log.info("DROPPED event of a %s error %d cycles after acceptance", name, latency)
+        for offset in (-1, 0, 1):
+            distance = await clear_race(bench, IRQ_DROPPED, make, latency, offset)
+            distances.setdefault(("DROPPED", name), []).append(distance)
+    dut._log.info("clearing write minus event cycle, per race: %s", distances)
+    for key, values in distances.items():
+        if 0 not in values:
+            env.fail(f"no {key[0]} race of a {key[1]} error put the clearing write in the event cycle: {values}")
+
+    await bench.quiesce()
+    await bench.write(ERR_DROPPED, 0)
+    await bench.pop_all()
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+# Reinitialization
+
+
+def new_ranges(build, rng: random.Random) -> list[tuple[int, int]]:
+    """Unaligned ranges: one odd, one overlapping it, one running past the
+    pool and one whose end passes 2^32, which must not wrap to page 0."""
+    pages = build.num_pages
+    base = rng.randrange(pages // 8, pages // 2) | 1
+    count = rng.randrange(3, pages // 16)
+    ranges = [
+        (base, count),
+        (base + count // 2 + 1, rng.randrange(count // 2 + 2, count + 200)),
+        (pages - rng.randrange(1, 40), rng.randrange(40, 5000)),
+        ((1 << 32) - rng.randrange(1, 64), rng.randrange(64, 4096)),
+    ]
+    return (ranges + [(rng.randrange(pages), 0)] * build.num_rsv)[: build.num_rsv]
+
+
+def second_ranges(build, rng: random.Random) -> list[tuple[int, int]]:
+    """Page 0 reserved, an empty range and two small unaligned ones."""
+    pages = build.num_pages
+    ranges = [
+        (0, rng.randrange(1, 6)),
+        (rng.randrange(pages), 0),
+        (rng.randrange(pages // 2, pages) | 2, rng.randrange(1, 70)),
+        (rng.randrange(64, pages // 2) | 1, rng.randrange(1, 600)),
+    ]
+    return (ranges + [(0, 0)] * build.num_rsv)[: build.num_rsv]
+
+
+async def check_new_pool(bench: Bench, what: str) -> None:
+    """The pool must be exactly the initial pool of the ranges: counts first,
+    then every block allocated against the model and given back."""
+    env = bench.env
+    if not bench.model.is_initial():
+        raise TestbenchError("the model is not at its initial pool")
+    await bench.quiesce()
+    await env.check_free_counts()
+    await bench.check_all(what)
+    await drain_pool(env)
+    for order in range(env.build.max_order):
+        ticket = await env.do(Request(Op.ALLOC, order=order))
+        env.expect(ticket, Status.NO_SPACE)
+    await env.free_all()
+    await bench.quiesce()
+    await bench.check_all(what + " after allocating and freeing the whole pool")
+
+
+@cocotb.test()
+async def test_reg_reinit(dut):
+    bench = await Bench.create(dut, seed=311, budget=150_000, name="reinitialization")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+
+    # State that REINIT must keep
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, rng.choice([0, 0, 1, 3]))
+    await bench.write(IRQ_ENABLE, IRQ_INIT_DONE)
+    for _ in range(3):
+        await env.do(decode_error(build, rng), rng.randrange(env.streams))
+    await bench.quiesce()
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+
+    # New ranges are written under traffic and change nothing yet
+    ranges = new_ranges(build, rng)
+    traffic = RandomTraffic(env, build.random_ops, seed=3111)
+    env.set_gaps(0, 2)
+    env.set_backpressure([1.0, 0.5, 0.8, 0.3][: env.streams])
+    traffic.start()
+    await env.cycles(60)
+    for i, (base, count) in enumerate(ranges):
+        await bench.write(RSV_BASE + 4 * i, base)
+        await bench.write(RSV_COUNT + 4 * i, count)
+    for i, (base, count) in enumerate(ranges):
+        await bench.expect_read(RSV_BASE + 4 * i, base)
+        await bench.expect_read(RSV_COUNT + 4 * i, count)
+    regs.irq_may |= IRQ_LOW_WATER | IRQ_ERROR | IRQ_DROPPED
+    await env.cycles(60)
+
+    # Requests queued on every stream meet the REINIT write, and stream 0 holds its response
+    traffic.stop()
+    for s in range(env.streams):
+        for _ in range(2):
+            env.send(Request(Op.ALLOC, order=rng.randrange(build.max_order)), s)
+    env.monitors[0].ready_probability = 0.0
+    await env.cycles(3)
+    expected = len(regs.pool_model().initial_blocks)
+    before = len(env.scoreboard.history)
+    await bench.reinit(expected_cycles=build.num_pages // 64 + 2 * expected)
+    write_cycle, done_cycle = bench.last_reinit
+    env.monitors[0].ready_probability = 1.0
+    value = await port.read(IRQ_STATUS)
+    if not value & IRQ_INIT_DONE:
+        env.fail(f"IRQ_STATUS reads 0x{value:x} after the rebuild, without INIT_DONE")
+    await env.cycles(4)
+    if irq_rise(port, write_cycle, env.cycle) is None:
+        env.fail("o_irq did not rise for INIT_DONE with only INIT_DONE enabled")
+    await env.settle()
+    held = [t for t in env.scoreboard.history[before:] if t.accept_cycle > write_cycle]
+    dut._log.info(
+        "reserved ranges %s give %d initial blocks, %d requests were held across the rebuild",
+        ranges,
+        expected,
+        len(held),
+    )
+    if not held:
+        env.fail("no request was waiting at the ports during the rebuild, so the acceptance stop was not exercised")
+
+    # Held requests ran on the new pool, and so does new traffic
+    await bench.quiesce()
+    await bench.check_all(" after the rebuild under traffic")
+    traffic = RandomTraffic(env, build.random_ops // 2, seed=3112)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    await env.free_all()
+    await bench.quiesce()
+    await bench.pop_all()
+    await bench.write(ERR_DROPPED, 0)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    regs.irq_may = 0
+    await check_new_pool(bench, " on the first new pool")
+
+    # Idle rebuilds: two single writes, then one with a second REINIT and a zero write inside it
+    ranges = second_ranges(build, rng)
+    for i, (base, count) in enumerate(ranges):
+        await bench.write(RSV_BASE + 4 * i, base)
+        await bench.write(RSV_COUNT + 4 * i, count)
+    await bench.reinit()
+    await check_new_pool(bench, " on the second new pool")
+    single = await bench.reinit()
+    double = await bench.reinit(second_write_at=0.5, zero_write_at=0.25, expected_cycles=single)
+    # Polls are six cycles apart, so two polls of slack
+    if double > single + 12:
+        env.fail(f"a second REINIT write during the rebuild stretched it from {single} to {double} cycles")
+    await check_new_pool(bench, " after the rebuild with a second write")
+
+    # Reset brings the parameter ranges back
+    await env.reset()
+    bench.after_reset()
+    await bench.check_all(" after reset")
+    await env.check_free_counts()
+    dut._log.info("rebuild lengths %s cycles", bench.reinit_durations)
+    await env.finish()
