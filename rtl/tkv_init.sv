@@ -1,12 +1,11 @@
 // Pool initializer
 //
-// After reset, or on i_start, we pulse o_clear to every map and the order
-// table, wait for their clear to finish, and then walk the pool from page 0 in
-// address order. Each step of the walk takes two cycles: the first compares the
-// current page with every reserved range, the second either skips to the end
-// of a covering range or picks the largest aligned block that touches no range
-// and emits it. Once the last block has been emitted and the engine is idle,
-// o_done is raised.
+// After reset we pulse o_clear to every map and the order table, wait for their
+// clear to finish, and then walk the pool from page 0 in address order. Each
+// step of the walk takes two cycles: the first compares the current page with
+// every reserved range, the second either skips to the end of a covering range
+// or emits the largest aligned block that touches no range. A re-run on i_start
+// drops o_done at once and waits for the engine to go idle before it clears.
 module tkv_init
   import tkv_pkg::*;
 #(
@@ -42,6 +41,7 @@ module tkv_init
   typedef logic [POS_W-1:0] pos_t;
 
   typedef enum logic [2:0] {
+    INIT_QUIESCE,
     INIT_CLEAR,
     INIT_CLEAR_WAIT,
     INIT_WALK,
@@ -178,6 +178,18 @@ module tkv_init
     blk_block_nxt = blk_block_r;
 
     unique case (state_r)
+      // The engine must be idle for SETTLE_CYCLES in a row, because its idle
+      // flags are registered and lag the last acceptance.
+      INIT_QUIESCE: begin
+        if (!i_idle) begin
+          settle_nxt = SETTLE_W'(SETTLE_CYCLES);
+        end else if (settle_r != '0) begin
+          settle_nxt = settle_r - SETTLE_W'(1);
+        end else begin
+          state_nxt = INIT_CLEAR;
+        end
+      end
+
       INIT_CLEAR: begin
         clear_nxt  = 1'b1;
         done_nxt   = 1'b0;
@@ -234,7 +246,8 @@ module tkv_init
 
     // Re-run from any state
     if (i_start) begin
-      state_nxt     = INIT_CLEAR;
+      state_nxt     = INIT_QUIESCE;
+      settle_nxt    = SETTLE_W'(SETTLE_CYCLES);
       done_nxt      = 1'b0;
       blk_valid_nxt = 1'b0;
     end

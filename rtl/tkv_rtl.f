@@ -17,5 +17,7 @@ tkv_issue.sv
 tkv_split_engine.sv
 tkv_coalesce.sv
 tkv_init.sv
+tkv_watermark.sv
+tkv_err_log.sv
 tkv_regs.sv
 tkv_top.sv
