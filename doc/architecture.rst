@@ -285,6 +285,85 @@ After reset the initializer clears every RAM, then walks the pool in address
 order and emits, one every two cycles, every maximal aligned block that
 avoids the reserved ranges. It starts watching ``i_busy`` four cycles after
 the clear pulse, so every map and the order table must raise ``o_busy``
-within four cycles of ``i_clear``. Each emitted block is inserted into its map through the X3
-update port and counted by the issue unit. When every map and the order table
-are idle, acceptance is enabled.
+within four cycles of ``i_clear``. Each emitted block is inserted into its
+map through the X3 update port and counted by the issue unit. When every map
+and the order table are idle, ``o_done`` rises, and with it the front end's
+acceptance enable.
+
+The ranges are latched whenever the walk is not running. We clip each one to
+the pool first: a range with a count of zero or a base at or beyond
+NUM_PAGES becomes the empty range at NUM_PAGES, and an end past the pool
+(the 33-bit sum of base and count) is cut to NUM_PAGES. A walk step then
+compares the current page with every range. If some range covers the page,
+the walk jumps to that range's end. Otherwise the block is the largest order
+to which the page is aligned and that no range starting ahead of the page
+reaches into. Overlapping ranges cost one extra jump each, and a range that
+covers the whole pool ends the walk at once with an empty pool. For example,
+with ranges (64, 40) and (100, 50) the walk jumps from page 64 to 104 and
+then to 150, where it emits page 150 at order 1.
+
+A re-initialization starts with ``i_start``, which the register block raises
+in the access cycle of the CTRL.REINIT write. ``o_done`` falls at the end of
+that cycle, so ``o_req_ready`` is low from the next cycle. Requests accepted
+up to then still run. The initializer waits until ``i_idle`` has been high
+for five cycles in a row, because the idle flags are registered and one
+acceptance in the cycle of the write shows up a cycle later. It then clears
+and walks as after reset. An ``i_start`` in the middle of a walk drops the
+block it holds and starts over the same way.
+
+Register block (``tkv_regs``, ``tkv_watermark``, ``tkv_err_log``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB slave decodes ``i_paddr`` in the setup cycle and registers
+``o_pready``, ``o_pslverr`` and ``o_prdata`` there, so the bus sees only
+flops. A write is registered in the same cycle with its data and strobes and
+takes effect at the end of the access cycle, which is the edge at which the
+master completes the transfer. The address space is split into groups of 16
+words on ``i_paddr[11:6]``: control and error log, reserved ranges, and then
+the free counts, thresholds and available counts of every order. Within a
+group the word index selects the register, and indices beyond NUM_RSV or
+MAX_ORDER decode as unmapped.
+
+The available count of every order comes from ``tkv_watermark``, a suffix
+scan over the issue unit's free counts. Level ``L`` adds the value of order
+``m + 2^(L-1)``, shifted left by ``2^(L-1)``, to the value of order ``m``,
+so after ``ceil(log2(MAX_ORDER))`` levels order ``m`` holds
+``count[m] + 2*count[m+1] + 4*count[m+2] + ...`` up to the top order. Each
+level is one 21-bit adder per order followed by a register, and the sums are
+``log2(NUM_PAGES)+1`` bits wide, which is exact because the free pages never
+exceed the pool. AVAIL_m therefore lags FREE_m by exactly
+``ceil(log2(MAX_ORDER))`` cycles: 2 at MAX_ORDER 4, 3 at 5 to 8, and 4 at 9
+and 10. Every value seen in AVAIL_m is that of one earlier cycle's counts,
+never a mix of two. WMARK_STATUS compares the scan's output registers with
+the thresholds without a further register, and the LOW_WATER event is the OR
+of its bits.
+
+``tkv_err_log`` is a ring of eight records that takes up to two records per
+cycle. The check error from the coalescing engine's X3 stage goes in ahead
+of the decode error from the front end. A pop written in the same cycle
+frees its place first, so a full log that is popped in the cycle a record
+arrives keeps that record. Records that find no place are dropped and
+counted, saturating at 255, and a drop in the cycle in which ERR_DROPPED is
+cleared still counts as one. The storage is not reset, and the head reads as
+zero while the log is empty.
+
+IRQ_STATUS sets a bit in every cycle that has its event, and a W1C write
+clears only the bits with no event in that cycle. ``o_irq`` is a register
+loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it follows them by one
+cycle. The INIT_DONE event is the rising edge of the initializer's
+``o_done``, after reset and after every REINIT.
+
+CTRL.REINIT reads 1 from the write until ``o_done`` rises again, so it
+reads the same as STATUS.INIT_BUSY after a REINIT. A write of 1 while it
+reads 1 is ignored. A REINIT written during the initialization that follows
+a reset is taken and restarts it. A write to a single-bit control (CTRL,
+IRQ_STATUS, IRQ_ENABLE, ERR_DROPPED, ERR_POP) acts only when ``i_pstrb``
+bit 0 is set, because all of their bits live in byte 0.
+
+The unit testbench in ``dv/unit/regs`` runs the register block alone against
+the register table at three builds (``make unit-regs``). It reads and writes
+every word of the address space, checks the strobes of every RW register,
+the lag and value of AVAIL_m against a sum written from the table, threshold
+compares at 0, at the value and either side of it and above ``NUM_PAGES >>
+m``, the order, drops and saturation of the error log, and the interrupt and
+REINIT sequencing.

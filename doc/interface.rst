@@ -257,8 +257,9 @@ The register block is an APB4 slave on ``i_clk``. Every access completes with
 access returns ``o_pslverr`` high and changes nothing when its address is not
 in the table below, when ``i_paddr`` is not a multiple of 4, or when it writes
 a register marked RO. A write changes only the bytes whose ``i_pstrb`` bit is
-set. Bits not listed in a register read as zero and ignore writes.
-``i_pprot`` is ignored.
+set. A write takes effect at the end of its access cycle, and a read returns
+the value in its setup cycle. Bits not listed in a register read as zero and
+ignore writes. ``i_pprot`` is ignored.
 
 ==================  ===============  ======  ====================================
 Address             Name             Access  Contents
@@ -274,7 +275,8 @@ Address             Name             Access  Contents
 0x020               ERR_LEVEL        RO      Bits 3:0, records in the error log
 0x024               ERR_DROPPED      RW      Bits 7:0, rejected requests that
                                              found the log full, saturating at
-                                             255. Any write clears it
+                                             255. Any write with ``i_pstrb``
+                                             bit 0 set clears it
 0x028               ERR_INFO         RO      Oldest record, see below
 0x02C               ERR_PAGE         RO      ``i_req_page`` of the oldest record
 0x030               ERR_POP          RW      A write with bit 0 set removes the
@@ -320,7 +322,9 @@ Error log
 Every request answered BAD_REQUEST, BAD_RANGE, MISALIGNED, NOT_ALLOCATED or
 WRONG_ORDER leaves one record in the error log, a FIFO of 8 records. NO_SPACE
 is not an error and is not logged. A record that finds the log full is dropped
-and counted in ERR_DROPPED.
+and counted in ERR_DROPPED. A pop that takes effect in the cycle in which a
+record arrives makes room for it first, and a record dropped in the cycle of
+a write to ERR_DROPPED is counted after the clear.
 
 ERR_INFO shows the oldest record: the status code in bits 2:0, the stream in
 bits 6:4, the order in bits 11:8 and the tag in bits 31:16. ERR_PAGE holds the
