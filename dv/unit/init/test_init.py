@@ -32,6 +32,9 @@ CLEAR_BUSY_CYCLES = 40
 DRAIN_CYCLES = 12
 BUSY_SHARE = 0.3
 
+# Cycles after a re-run's i_start in which the engine is still busy
+BUSY_ENGINE_CYCLES = 30
+
 # Watchdog, in cycles per walk step
 STEP_CYCLES = 8
 
@@ -162,7 +165,8 @@ class InitBench:
                 busy = 0
             if idle_from is None and clear_cycle is not None and len(blocks) >= expected_count:
                 idle_from = cycle + DRAIN_CYCLES
-            idle = int(idle_from is not None and cycle >= idle_from)
+            # The engine is quiet before the clear, as it is after a reset
+            idle = int(clear_cycle is None or (idle_from is not None and cycle >= idle_from))
             dut.i_busy.value = busy
             dut.i_idle.value = idle
 
@@ -248,6 +252,15 @@ async def test_rerun(dut):
     out = await bench.sample()
     assert not out["done"], "o_done still high after i_start"
     await FallingEdge(dut.i_clk)
+
+    # Requests still in the engine keep the clear back, and so does an idle
+    # flag that drops again before it has settled
+    for cycle in range(BUSY_ENGINE_CYCLES):
+        dut.i_idle.value = int(cycle % 4 == 3)
+        out = await bench.sample()
+        assert not out["clear"], f"o_clear pulsed {cycle} cycles after i_start with the engine busy"
+        assert not out["done"], "o_done rose before the rebuild"
+        await FallingEdge(dut.i_clk)
     compare("second run", await bench.build_pool(len(want)), want)
 
 
