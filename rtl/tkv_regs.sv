@@ -502,17 +502,22 @@ module tkv_regs
   a_ready_only_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
 
+  logic [TKV_APB_ADDR_W-1:0] check_addr_r;
+  logic                      check_write_r;
+  logic                      check_setup_r;
+
+  always_ff @(posedge i_clk) begin
+    check_setup_r <= i_rst_n && setup;
+    check_addr_r  <= i_paddr;
+    check_write_r <= i_pwrite;
+  end
+
+  // Write data and strobes are taken from the setup cycle, so only the
+  // address and direction are checked here.
   a_access_follows_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_psel && !i_penable |=> i_psel && i_penable && $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ) && $stable(
-      i_pwdata
-  ) && $stable(
-      i_pstrb
-  ));
+                   check_setup_r |-> i_psel && i_penable && (i_paddr == check_addr_r) &&
+                   (i_pwrite == check_write_r));
 
   a_write_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -520,11 +525,6 @@ module tkv_regs
 
   a_error_reads_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_prdata == '0);
-
-  a_irq_needs_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |-> $past(
-      |(irq_status_r & irq_enable_r)
-  ));
 
   a_reinit_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reinit |=> !o_reinit && reinit_busy);

@@ -23,14 +23,14 @@ module tb_regs
     output logic                      o_pslverr,
     output logic                      o_irq,
 
-    input  logic [MAX_ORDER*TKV_FREE_W-1:0]      i_free_count,
-    input  logic                                 i_init_done,
-    input  logic                                 i_idle,
-    input  logic [          $bits(err_rec_t)-1:0] i_decode_err,
-    input  logic [          $bits(err_rec_t)-1:0] i_check_err,
-    output logic [NUM_RSV*TKV_REQ_PAGE_W-1:0]    o_rsv_base,
-    output logic [NUM_RSV*TKV_REQ_PAGE_W-1:0]    o_rsv_count,
-    output logic                                 o_reinit
+    input  logic [  MAX_ORDER*TKV_FREE_W-1:0] i_free_count,
+    input  logic                              i_init_done,
+    input  logic                              i_idle,
+    input  logic [      $bits(err_rec_t)-1:0] i_decode_err,
+    input  logic [      $bits(err_rec_t)-1:0] i_check_err,
+    output logic [NUM_RSV*TKV_REQ_PAGE_W-1:0] o_rsv_base,
+    output logic [NUM_RSV*TKV_REQ_PAGE_W-1:0] o_rsv_count,
+    output logic                              o_reinit
 );
 
   // Range i resets to base 0x1000*i + 3*i + 1 and count 7*i + 2
