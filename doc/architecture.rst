@@ -450,12 +450,12 @@ scan over the issue unit's free counts. Level ``L`` adds the value of order
 ``m + 2^(L-1)``, shifted left by ``2^(L-1)``, to the value of order ``m``,
 so after ``ceil(log2(MAX_ORDER))`` levels order ``m`` holds
 ``count[m] + 2*count[m+1] + 4*count[m+2] + ...`` up to the top order. Each
-level is one 21-bit adder per order followed by a register, and the sums are
-``log2(NUM_PAGES)+1`` bits wide, which is exact because the free pages never
-exceed the pool. AVAIL_m therefore lags FREE_m by exactly
-``ceil(log2(MAX_ORDER))`` cycles: 2 at MAX_ORDER 4, 3 at 5 to 8, and 4 at 9
-and 10. Every value seen in AVAIL_m is that of one earlier cycle's counts,
-never a mix of two. WMARK_STATUS compares the scan's output registers with
+level is one adder per order followed by a register. The sums are
+``log2(NUM_PAGES)+1`` bits wide (21 at the default size), which is exact
+because the free pages never exceed the pool. With one register per level,
+AVAIL_m lags FREE_m by exactly ``ceil(log2(MAX_ORDER))`` cycles: 2 at
+MAX_ORDER 4, 3 at 5 to 8, and 4 at 9 and 10. Every value seen in AVAIL_m is
+that of one earlier cycle's counts, never a mix of two. WMARK_STATUS compares the scan's output registers with
 the thresholds without a further register, and the LOW_WATER event is the OR
 of its bits.
 
@@ -470,8 +470,8 @@ zero while the log is empty.
 
 IRQ_STATUS sets a bit in every cycle that has its event, and a W1C write
 clears only the bits with no event in that cycle. ``o_irq`` is a register
-loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it follows them by one
-cycle. The INIT_DONE event is the rising edge of the initializer's
+loaded with the OR over the bits set in both IRQ_STATUS and IRQ_ENABLE, so
+it follows them by one cycle. The INIT_DONE event is the rising edge of the initializer's
 ``o_done``, after reset and after every REINIT.
 
 CTRL.REINIT reads 1 from the write until ``o_done`` rises again, so it
