@@ -185,6 +185,15 @@ class ErrorLog:
             f"expected one of {wanted}"
         )
 
+    def pop_head(self) -> ErrorRecord:
+        options = self.head_options()
+        if len(options) != 1:
+            raise ValueError(f"the head of the log is not known: {len(options)} candidates")
+        record = options[0]
+        if self.pop(record.info, record.page) is not None:
+            raise AssertionError("the known head did not pop")
+        return record
+
     def clear_dropped(self) -> None:
         self.dropped = 0
 
@@ -367,10 +376,8 @@ class RegisterModel:
         elif address == IRQ_ENABLE:
             self.irq_enable = merge_bytes(self.irq_enable, data, strobe) & IRQ_ALL
         elif address == ERR_DROPPED:
-            # Any write clears the counter. A write that leaves byte 0 out is not used by the tests.
-            if not strobe & 1:
-                raise ValueError("ERR_DROPPED writes without byte 0 are not modelled")
-            self.log.clear_dropped()
+            if strobe & 1:
+                self.log.clear_dropped()
         elif address == ERR_POP:
             effects["pop"] = bool(lanes & 1)
         elif RSV_BASE <= address < RSV_BASE + 4 * self.num_rsv:

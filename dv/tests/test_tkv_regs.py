@@ -201,6 +201,7 @@ class Bench:
             raise TestbenchError("the REINIT write was not modelled as one")
         write_cycle = transfer.cycle
         self.reinit_cycle = write_cycle
+        env.dut._log.info("CTRL.REINIT written in cycle %d", write_cycle)
         env.scoreboard.model = self.regs.pool_model()
 
         first = True
@@ -815,42 +816,55 @@ async def submit_at(env: Env, request: Request, stream: int, cycle: int) -> Tick
 
 
 async def event_cycle(bench: Bench, bit: int, make: Callable[[], Request]) -> tuple[int, int]:
-    """Accept one request whose error raises bit, with only that bit
-    enabled, and return its acceptance cycle and the cycle of its event.
-    The bit is set at the close of the event cycle and o_irq follows one
-    cycle later, so o_irq rises two cycles after the event."""
+    """Present one request whose error raises bit, with only that bit
+    enabled, and return the cycle it was first presented and the cycle of
+    its event. The bit is set at the close of the event cycle and o_irq
+    follows one cycle later, so o_irq rises two cycles after the event."""
     env, port = bench.env, bench.port
+    await env.settle()
     await bench.write(IRQ_ENABLE, bit)
     await bench.write(IRQ_STATUS, IRQ_ALL)
     await env.cycles(4)
-    ticket = env.send(make())
+    presented = env.cycle + 4
+    ticket = await submit_at(env, make(), 0, presented)
     await env.settle()
     await env.cycles(40)
-    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    rise = irq_rise(port, presented, env.cycle)
     if rise is None:
         bench.fail(f"o_irq did not rise within 40 cycles of {ticket.request.describe()} with IRQ_ENABLE 0x{bit:x}")
-    return ticket.accept_cycle, rise - 2
+    return presented, rise - 2
 
 
-async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latency: int, offset: int) -> int:
-    """Clear bit with a write placed offset cycles after the expected event
-    of one request, and check who wins. Returns the distance that was hit."""
+async def placed_write(
+    bench: Bench, make: Callable[[], Request], address: int, data: int, latency: int, offset: int
+) -> tuple[Ticket, int, int]:
+    """Present one request on stream 0 and place a register write offset
+    cycles after the event expected latency cycles after that.
+    Every interrupt bit is cleared first, so the event cycle shows on o_irq
+    as a rise two cycles later. Without a rise it is taken from the
+    calibration. Returns the ticket, the write cycle and the event cycle."""
     env, port, regs = bench.env, bench.port, bench.regs
     await env.settle()
     await bench.write(IRQ_STATUS, IRQ_ALL)
     regs.irq_may = 0
     await env.cycles(4)
-    accept = env.cycle + 12
-    write_cycle = accept + latency + offset
-    clearing = cocotb.start_soon(port.write(IRQ_STATUS, bit, at=write_cycle))
-    ticket = await submit_at(env, make(), 0, accept)
-    await clearing
+    presented = env.cycle + 12
+    write_cycle = presented + latency + offset
+    writing = cocotb.start_soon(port.write(address, data, at=write_cycle))
+    ticket = await submit_at(env, make(), 0, presented)
+    await writing
     await env.settle()
     await env.cycles(8)
+    rise = irq_rise(port, presented - 1, env.cycle)
+    event = rise - 2 if rise is not None else presented + latency
+    return ticket, write_cycle, event
 
-    # The event cycle shows on o_irq when the bit rose, and is taken from the calibration otherwise
-    rise = irq_rise(port, ticket.accept_cycle - 1, env.cycle)
-    event = rise - 2 if rise is not None else ticket.accept_cycle + latency
+
+async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latency: int, offset: int) -> int:
+    """Clear bit in the cycles around the event of one request and check
+    who wins. Returns the write cycle minus the event cycle."""
+    env, port, regs = bench.env, bench.port, bench.regs
+    ticket, write_cycle, event = await placed_write(bench, make, IRQ_STATUS, bit, latency, offset)
     distance = write_cycle - event
     value = await port.read(IRQ_STATUS)
     expected = distance <= 0
@@ -917,11 +931,11 @@ async def test_reg_irq(dut):
     kinds = [("decode", lambda: Request(3, order=rng.randrange(16), page=rng.getrandbits(32)))]
     kinds.append(("check", lambda: check_error(bench, rng)))
     for name, make in kinds:
-        accept, event = await event_cycle(bench, IRQ_ERROR, make)
-        latency = event - accept
+        presented, event = await event_cycle(bench, IRQ_ERROR, make)
+        latency = event - presented
         bench.collect_errors()
         await bench.pop_all()
-        dut._log.info("ERROR event of a %s error %d cycles after acceptance", name, latency)
+        dut._log.info("ERROR event of a %s error %d cycles after the request is presented", name, latency)
         for offset in (-1, 0, 1):
             distance = await clear_race(bench, IRQ_ERROR, make, latency, offset)
             distances.setdefault(("ERROR", name), []).append(distance)
@@ -932,21 +946,98 @@ async def test_reg_irq(dut):
         env.send(Request(3, order=1))
     await bench.quiesce()
     for name, make in kinds:
-        accept, event = await event_cycle(bench, IRQ_DROPPED, make)
-        latency = event - accept
+        presented, event = await event_cycle(bench, IRQ_DROPPED, make)
+        latency = event - presented
         bench.collect_errors()
-        dut._log.info("DROPPED event of a %s error %d cycles after acceptance", name, latency)
+        dut._log.info("DROPPED event of a %s error %d cycles after the request is presented", name, latency)
         for offset in (-1, 0, 1):
             distance = await clear_race(bench, IRQ_DROPPED, make, latency, offset)
             distances.setdefault(("DROPPED", name), []).append(distance)
     dut._log.info("clearing write minus event cycle, per race: %s", distances)
     for key, values in distances.items():
-        if 0 not in values:
-            env.fail(f"no {key[0]} race of a {key[1]} error put the clearing write in the event cycle: {values}")
+        if not (min(values) < 0 and 0 in values and max(values) > 0):
+            env.fail(f"the {key[0]} races of a {key[1]} error did not put the clearing write before, in and after the event cycle: {values}")
 
     await bench.quiesce()
     await bench.write(ERR_DROPPED, 0)
     await bench.pop_all()
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_error_log_races(dut):
+    bench = await Bench.create(dut, seed=312, budget=40_000, name="error log races")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    log = regs.log
+
+    def make() -> Request:
+        return Request(3, order=rng.randrange(16), page=rng.getrandbits(32))
+
+    async def fill() -> None:
+        while log.level < LOG_DEPTH:
+            env.send(make())
+            await bench.quiesce()
+
+    await fill()
+    presented, event = await event_cycle(bench, IRQ_DROPPED, make)
+    latency = event - presented
+    bench.collect_errors()
+    dut._log.info("a record meets the full log %d cycles after the request is presented", latency)
+    await bench.write(IRQ_ENABLE, IRQ_ERROR | IRQ_DROPPED)
+
+    # A pop in the arrival cycle makes room first
+    distances = {"pop": [], "clear": []}
+    for offset in (-1, 0, 1, 0):
+        await fill()
+        dropped = log.dropped
+        ticket, write_cycle, event = await placed_write(bench, make, ERR_POP, 1, latency, offset)
+        distance = write_cycle - event
+        distances["pop"].append(distance)
+        if distance <= 0:
+            log.pop_head()
+            bench.collect_errors()
+        else:
+            bench.collect_errors()
+            log.pop_head()
+        await bench.quiesce()
+        level, seen = await port.read_many([ERR_LEVEL, ERR_DROPPED])
+        if (level, seen) != (log.level, log.dropped):
+            env.fail(
+                f"ERR_LEVEL {level} and ERR_DROPPED {seen} after a pop in cycle {write_cycle} and a record arriving in "
+                f"cycle {event} at a full log with {dropped} dropped, expected {log.level} and {log.dropped}"
+            )
+        await bench.check_all(" after a pop race")
+
+    # A drop in the cycle of a write to ERR_DROPPED is counted after the clear
+    for offset in (-1, 0, 1, 0):
+        await fill()
+        ticket, write_cycle, event = await placed_write(bench, make, ERR_DROPPED, 0, latency, offset)
+        distance = write_cycle - event
+        distances["clear"].append(distance)
+        if distance <= 0:
+            log.clear_dropped()
+            bench.collect_errors()
+        else:
+            bench.collect_errors()
+            log.clear_dropped()
+        await bench.quiesce()
+        seen = await port.read(ERR_DROPPED)
+        if seen != log.dropped:
+            env.fail(
+                f"ERR_DROPPED reads {seen} after a write in cycle {write_cycle} and a drop in cycle {event}, "
+                f"expected {log.dropped}"
+            )
+        await bench.check_all(" after an ERR_DROPPED race")
+    dut._log.info("write cycle minus arrival cycle, per race: %s", distances)
+    for name, values in distances.items():
+        if not (min(values) < 0 and 0 in values and max(values) > 0):
+            env.fail(f"the {name} races did not put the write before, in and after the arrival cycle: {values}")
+
+    await bench.pop_all()
+    await bench.write(ERR_DROPPED, 0)
     await bench.write(IRQ_ENABLE, 0)
     await bench.check_all(" at the end")
     await env.finish()
