@@ -135,6 +135,9 @@ class Bench:
         await self.env.settle()
         await self.env.wait_idle()
         await self.env.cycles(AVAIL_SETTLE)
+        # Any traffic since the last look may have taken AVAIL below a threshold for a while
+        if len(self.env.scoreboard.history) > self.history_start and any(self.regs.wmark):
+            self.regs.irq_may |= IRQ_LOW_WATER
         self.collect_errors()
         self.regs.note_low_water(self.model)
 
@@ -1086,6 +1089,8 @@ async def check_new_pool(bench: Bench, what: str) -> None:
     for order in range(env.build.max_order):
         ticket = await env.do(Request(Op.ALLOC, order=order))
         env.expect(ticket, Status.NO_SPACE)
+    await bench.quiesce()
+    await bench.check_all(what + " with every block allocated")
     await env.free_all()
     await bench.quiesce()
     await bench.check_all(what + " after allocating and freeing the whole pool")
