@@ -1046,6 +1046,68 @@ async def test_reg_error_log_races(dut):
     await env.finish()
 
 
+async def error_latency(bench: Bench, make: Callable[[], Request]) -> int:
+    """Cycles from acceptance to the ERROR event of one request in an idle engine."""
+    env, port = bench.env, bench.port
+    await bench.write(IRQ_ENABLE, IRQ_ERROR)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await env.cycles(4)
+    ticket = await env.do(make())
+    await env.cycles(40)
+    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    if rise is None:
+        bench.fail(f"o_irq did not rise for {ticket.request.describe()} with ERROR enabled")
+    await bench.quiesce()
+    await bench.pop_all()
+    return rise - 2 - ticket.accept_cycle
+
+
+@cocotb.test()
+async def test_reg_error_log_tie(dut):
+    bench = await Bench.create(dut, seed=313, budget=30_000, name="error log tie")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+    other = 1 if env.streams > 1 else 0
+
+    def decode() -> Request:
+        return Request(3, order=rng.randrange(16), page=rng.getrandbits(32))
+
+    def check() -> Request:
+        return check_error(bench, rng)
+
+    check_latency = await error_latency(bench, check)
+    decode_latency = await error_latency(bench, decode)
+    dut._log.info("ERROR events %d cycles after acceptance for a check error, %d for a decode error", check_latency, decode_latency)
+
+    # A FREE found bad in the engine, then a decode error timed to be found d cycles after it
+    seen = []
+    for offset in (-2, -1, 0, 1, 2, 0):
+        await env.settle()
+        start = env.cycle + 12
+        first = await submit_at(env, check(), 0, start)
+        second = await submit_at(env, decode(), other, start + 1 + check_latency - decode_latency + offset)
+        await env.settle()
+        found = (second.accept_cycle + decode_latency) - (first.accept_cycle + check_latency)
+        seen.append(found)
+        await bench.quiesce()
+        info = await port.read(ERR_INFO)
+        head = Status(info & 0x7)
+        expected = Status.BAD_REQUEST if found < 0 else Status.NOT_ALLOCATED
+        if head != expected:
+            env.fail(
+                f"the log starts with {head.name}, expected {expected.name}: check error accepted at {first.accept_cycle}, "
+                f"decode error at {second.accept_cycle}, so the decode error is found {found} cycles after the check error"
+            )
+        await bench.pop_all()
+    dut._log.info("decode minus check finding cycle, per pair: %s", seen)
+    if not (min(seen) < 0 and 0 in seen and max(seen) > 0):
+        env.fail(f"the pairs did not put the decode error before, with and after the check error: {seen}")
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
 # Reinitialization
 
 
