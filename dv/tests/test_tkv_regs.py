@@ -262,10 +262,6 @@ class Bench:
         return duration
 
 
-def word_strobes() -> list[int]:
-    return list(range(16))
-
-
 def decode_error(build, rng: random.Random) -> Request:
     choice = rng.randrange(4)
     page = rng.getrandbits(32)
@@ -325,15 +321,46 @@ async def test_reg_reset_restores(dut):
     if regs.log.dropped != 3:
         raise TestbenchError(f"the model dropped {regs.log.dropped} records, the test meant 3")
 
+    watch = cocotb.start_soon(watch_init(bench))
     await env.reset()
     bench.after_reset()
+    reset_cycle, polls = await watch
     await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after the second reset")
     await bench.check_all(" after the second reset")
+
+    # o_irq is registered, so it may still be high in the first reset cycle only
     await env.cycles(2)
-    last = max(port.irq)
-    if port.irq[last]:
-        env.fail(f"o_irq is high at cycle {last} after reset cleared IRQ_ENABLE")
+    high = [cycle for cycle in range(reset_cycle + 1, env.cycle) if port.irq.get(cycle)]
+    if high:
+        env.fail(f"o_irq high in cycles {high[:4]} from the second cycle of reset on, with IRQ_ENABLE reset to 0")
+    dut._log.info("%d polls during initialization saw INIT_BUSY 1 and INIT_DONE 0", polls)
     await env.finish()
+
+
+async def watch_init(bench: Bench) -> tuple[int, int]:
+    """Follow a reset: return its first cycle and the number of polls that
+    saw the pool still being built, with INIT_DONE clear in each of them."""
+    env, port = bench.env, bench.port
+    while not env.in_reset:
+        await RisingEdge(env.dut.i_clk)
+    reset_cycle = env.cycle
+    while env.in_reset:
+        await RisingEdge(env.dut.i_clk)
+    polls = 0
+    while True:
+        irq, status = await port.run([Transfer(IRQ_STATUS), Transfer(STATUS)])
+        if irq.error or status.error:
+            bench.fail(f"register read returned PSLVERR during initialization at cycle {status.cycle}")
+        busy = status.value & STATUS_INIT_BUSY
+        if busy and irq.value & IRQ_INIT_DONE:
+            bench.fail(f"IRQ_STATUS.INIT_DONE read 1 at cycle {irq.cycle} and STATUS.INIT_BUSY 1 after it at cycle {status.cycle}")
+        if not busy:
+            break
+        polls += 1
+        await env.cycles(bench.rng.randrange(1, 40))
+    if polls == 0:
+        bench.fail("no poll saw STATUS.INIT_BUSY 1 after the reset")
+    return reset_cycle, polls
 
 
 # Read, write and byte strobes
@@ -352,7 +379,7 @@ async def test_reg_read_write(dut):
         for data in patterns + [rng.getrandbits(32)]:
             await bench.write(register.address, data)
             await bench.expect_read(register.address, regs.expected(register.address, bench.model), f" after writing 0x{data:08x}")
-        for strobe in word_strobes():
+        for strobe in range(16):
             data = rng.getrandbits(32)
             before = regs.expected(register.address, bench.model)
             await bench.write(register.address, data, strobe)
