@@ -1135,6 +1135,70 @@ async def test_reg_error_log_tie(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_reg_status_idle(dut):
+    bench = await Bench.create(dut, seed=314, budget=20_000, name="status idle")
+    env, port = bench.env, bench.port
+    build = env.build
+    top = build.max_order - 1
+
+    # STATUS read every cycle around one request, by two interleaved bursts
+    checked = 0
+    wrong: list[tuple[str, int, int, int]] = []
+    live: list[tuple[int, int]] = []
+    kinds = [
+        lambda: Request(Op.ALLOC, order=0),
+        lambda: Request(Op.BATCH, order=1, count=BATCH_MAX),
+        lambda: Request(Op.FREE, order=live[-1][1], page=live.pop()[0]) if live else Request(Op.ALLOC, order=top),
+        lambda: Request(3, order=2),
+        lambda: Request(Op.FREE, order=0, page=build.num_pages + 5),
+    ]
+    for make in kinds * 2:
+        for phase in (0, 1):
+            await env.settle()
+            presented = env.cycle + 6
+            reads = cocotb.start_soon(port.run([Transfer(STATUS) for _ in range(16)], at=presented + phase))
+            ticket = await submit_at(env, make(), 0, presented)
+            transfers = await reads
+            await env.settle()
+            if ticket.request.op != Op.FREE and ticket.status == Status.OK:
+                live.extend((page, ticket.request.order) for page in ticket.pages)
+            accept, response = ticket.accept_cycle, ticket.response_cycle
+            for transfer in transfers:
+                # A read shows its setup cycle
+                setup = transfer.cycle - 1
+                waiting = accept < setup < response
+                if bool(transfer.value & STATUS_IDLE) == waiting:
+                    wrong.append((ticket.request.describe(), setup - accept, response - accept, transfer.value))
+                checked += 1
+            idle_from = [t.cycle - 1 - accept for t in transfers if t.value & STATUS_IDLE and t.cycle - 1 >= response]
+            dut._log.info(
+                "%s: response valid from A+%d, first read with IDLE 1 at or after it shows A+%s",
+                ticket.request.describe(),
+                response - accept,
+                idle_from[0] if idle_from else "none",
+            )
+
+    if wrong:
+        listing = "; ".join(f"{name}: STATUS 0x{value:x} for cycle A+{at}, response valid from A+{valid}" for name, at, valid, value in wrong[:8])
+        env.fail(f"{len(wrong)} of {checked} STATUS reads disagree with the acceptance cycle A and the response cycle: {listing}")
+
+    # A response that waits to be taken does not count
+    env.monitors[0].ready_probability = 0.0
+    ticket = env.send(Request(Op.ALLOC, order=0))
+    while env.monitors[0].held is None:
+        await env.cycles(1)
+    await env.cycles(4)
+    await bench.expect_read(STATUS, STATUS_IDLE, " while a valid response is not taken")
+    if ticket.done:
+        raise TestbenchError("the response was taken with ready held low")
+    env.monitors[0].ready_probability = 1.0
+    dut._log.info("%d STATUS reads checked against acceptance and response cycles", checked)
+    await bench.quiesce()
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
 # Reinitialization
 
 
