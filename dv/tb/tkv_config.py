@@ -64,7 +64,7 @@ BUILDS = {
         random_ops=800,
         reset_rounds=1,
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
-        "|test_alternating_alloc_free|test_frees_behind_batch|test_reg_reset_values|test_reg_watermark_thresholds",
+        "|test_alternating_alloc_free|test_frees_behind_batch|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow",
     ),
     "small": Build(
         "small",

@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import os
 import random
 from typing import Callable, Optional
 
@@ -48,6 +49,9 @@ from tkv_traffic import RandomTraffic, drain_pool
 # the state of the cycle before its access phase.
 AVAIL_SETTLE = 9
 
+# TKV_REG_SEED moves every seed of this file, to rerun the tests on other traffic
+SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
+
 
 class Bench:
     """Environment, register port and register model of one test."""
@@ -65,6 +69,7 @@ class Bench:
 
     @classmethod
     async def create(cls, dut, seed: int, budget: int, name: str) -> "Bench":
+        seed += SEED_OFFSET
         env = await Env.create(dut, seed=seed, budget=budget, name=name)
         return cls(env, seed)
 
@@ -505,7 +510,7 @@ async def test_reg_counts_after_traffic(dut):
     rng = bench.rng
     build = env.build
     rounds = 4
-    traffic = RandomTraffic(env, 0, seed=3051)
+    traffic = RandomTraffic(env, 0, seed=3051 + SEED_OFFSET)
     env.set_gaps(0, 3)
     env.set_backpressure([rng.choice([1.0, 0.7, 0.4]) for _ in range(env.streams)])
 
@@ -1267,7 +1272,7 @@ async def test_reg_reinit(dut):
 
     # New ranges are written under traffic and change nothing yet
     ranges = new_ranges(build, rng)
-    traffic = RandomTraffic(env, build.random_ops, seed=3111)
+    traffic = RandomTraffic(env, build.random_ops, seed=3111 + SEED_OFFSET)
     env.set_gaps(0, 2)
     env.set_backpressure([1.0, 0.5, 0.8, 0.3][: env.streams])
     traffic.start()
@@ -1313,7 +1318,7 @@ async def test_reg_reinit(dut):
     # Held requests ran on the new pool, and so does new traffic
     await bench.quiesce()
     await bench.check_all(" after the rebuild under traffic")
-    traffic = RandomTraffic(env, build.random_ops // 2, seed=3112)
+    traffic = RandomTraffic(env, build.random_ops // 2, seed=3112 + SEED_OFFSET)
     traffic.start()
     await env.settle()
     traffic.stop()
