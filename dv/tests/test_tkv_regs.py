@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import os
 import random
 from typing import Callable, Optional
 
@@ -48,6 +49,9 @@ from tkv_traffic import RandomTraffic, drain_pool
 # the state of the cycle before its access phase.
 AVAIL_SETTLE = 9
 
+# TKV_REG_SEED moves every seed of this file, to rerun the tests on other traffic
+SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
+
 
 class Bench:
     """Environment, register port and register model of one test."""
@@ -65,6 +69,7 @@ class Bench:
 
     @classmethod
     async def create(cls, dut, seed: int, budget: int, name: str) -> "Bench":
+        seed += SEED_OFFSET
         env = await Env.create(dut, seed=seed, budget=budget, name=name)
         return cls(env, seed)
 
@@ -135,6 +140,9 @@ class Bench:
         await self.env.settle()
         await self.env.wait_idle()
         await self.env.cycles(AVAIL_SETTLE)
+        # Any traffic since the last look may have taken AVAIL below a threshold for a while
+        if len(self.env.scoreboard.history) > self.history_start and any(self.regs.wmark):
+            self.regs.irq_may |= IRQ_LOW_WATER
         self.collect_errors()
         self.regs.note_low_water(self.model)
 
@@ -201,6 +209,7 @@ class Bench:
             raise TestbenchError("the REINIT write was not modelled as one")
         write_cycle = transfer.cycle
         self.reinit_cycle = write_cycle
+        env.dut._log.info("CTRL.REINIT written in cycle %d", write_cycle)
         env.scoreboard.model = self.regs.pool_model()
 
         first = True
@@ -256,10 +265,6 @@ class Bench:
             duration,
         )
         return duration
-
-
-def word_strobes() -> list[int]:
-    return list(range(16))
 
 
 def decode_error(build, rng: random.Random) -> Request:
@@ -321,15 +326,46 @@ async def test_reg_reset_restores(dut):
     if regs.log.dropped != 3:
         raise TestbenchError(f"the model dropped {regs.log.dropped} records, the test meant 3")
 
+    watch = cocotb.start_soon(watch_init(bench))
     await env.reset()
     bench.after_reset()
+    reset_cycle, polls = await watch
     await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after the second reset")
     await bench.check_all(" after the second reset")
+
+    # o_irq is registered, so it may still be high in the first reset cycle only
     await env.cycles(2)
-    last = max(port.irq)
-    if port.irq[last]:
-        env.fail(f"o_irq is high at cycle {last} after reset cleared IRQ_ENABLE")
+    high = [cycle for cycle in range(reset_cycle + 1, env.cycle) if port.irq.get(cycle)]
+    if high:
+        env.fail(f"o_irq high in cycles {high[:4]} from the second cycle of reset on, with IRQ_ENABLE reset to 0")
+    dut._log.info("%d polls during initialization saw INIT_BUSY 1 and INIT_DONE 0", polls)
     await env.finish()
+
+
+async def watch_init(bench: Bench) -> tuple[int, int]:
+    """Follow a reset: return its first cycle and the number of polls that
+    saw the pool still being built, with INIT_DONE clear in each of them."""
+    env, port = bench.env, bench.port
+    while not env.in_reset:
+        await RisingEdge(env.dut.i_clk)
+    reset_cycle = env.cycle
+    while env.in_reset:
+        await RisingEdge(env.dut.i_clk)
+    polls = 0
+    while True:
+        irq, status = await port.run([Transfer(IRQ_STATUS), Transfer(STATUS)])
+        if irq.error or status.error:
+            bench.fail(f"register read returned PSLVERR during initialization at cycle {status.cycle}")
+        busy = status.value & STATUS_INIT_BUSY
+        if busy and irq.value & IRQ_INIT_DONE:
+            bench.fail(f"IRQ_STATUS.INIT_DONE read 1 at cycle {irq.cycle} and STATUS.INIT_BUSY 1 after it at cycle {status.cycle}")
+        if not busy:
+            break
+        polls += 1
+        await env.cycles(bench.rng.randrange(1, 40))
+    if polls == 0:
+        bench.fail("no poll saw STATUS.INIT_BUSY 1 after the reset")
+    return reset_cycle, polls
 
 
 # Read, write and byte strobes
@@ -348,7 +384,7 @@ async def test_reg_read_write(dut):
         for data in patterns + [rng.getrandbits(32)]:
             await bench.write(register.address, data)
             await bench.expect_read(register.address, regs.expected(register.address, bench.model), f" after writing 0x{data:08x}")
-        for strobe in word_strobes():
+        for strobe in range(16):
             data = rng.getrandbits(32)
             before = regs.expected(register.address, bench.model)
             await bench.write(register.address, data, strobe)
@@ -474,7 +510,7 @@ async def test_reg_counts_after_traffic(dut):
     rng = bench.rng
     build = env.build
     rounds = 4
-    traffic = RandomTraffic(env, 0, seed=3051)
+    traffic = RandomTraffic(env, 0, seed=3051 + SEED_OFFSET)
     env.set_gaps(0, 3)
     env.set_backpressure([rng.choice([1.0, 0.7, 0.4]) for _ in range(env.streams)])
 
@@ -815,42 +851,55 @@ async def submit_at(env: Env, request: Request, stream: int, cycle: int) -> Tick
 
 
 async def event_cycle(bench: Bench, bit: int, make: Callable[[], Request]) -> tuple[int, int]:
-    """Accept one request whose error raises bit, with only that bit
-    enabled, and return its acceptance cycle and the cycle of its event.
-    The bit is set at the close of the event cycle and o_irq follows one
-    cycle later, so o_irq rises two cycles after the event."""
+    """Present one request whose error raises bit, with only that bit
+    enabled, and return the cycle it was first presented and the cycle of
+    its event. The bit is set at the close of the event cycle and o_irq
+    follows one cycle later, so o_irq rises two cycles after the event."""
     env, port = bench.env, bench.port
+    await env.settle()
     await bench.write(IRQ_ENABLE, bit)
     await bench.write(IRQ_STATUS, IRQ_ALL)
     await env.cycles(4)
-    ticket = env.send(make())
+    presented = env.cycle + 4
+    ticket = await submit_at(env, make(), 0, presented)
     await env.settle()
     await env.cycles(40)
-    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    rise = irq_rise(port, presented, env.cycle)
     if rise is None:
         bench.fail(f"o_irq did not rise within 40 cycles of {ticket.request.describe()} with IRQ_ENABLE 0x{bit:x}")
-    return ticket.accept_cycle, rise - 2
+    return presented, rise - 2
 
 
-async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latency: int, offset: int) -> int:
-    """Clear bit with a write placed offset cycles after the expected event
-    of one request, and check who wins. Returns the distance that was hit."""
+async def placed_write(
+    bench: Bench, make: Callable[[], Request], address: int, data: int, latency: int, offset: int
+) -> tuple[Ticket, int, int]:
+    """Present one request on stream 0 and place a register write offset
+    cycles after the event expected latency cycles after that.
+    Every interrupt bit is cleared first, so the event cycle shows on o_irq
+    as a rise two cycles later. Without a rise it is taken from the
+    calibration. Returns the ticket, the write cycle and the event cycle."""
     env, port, regs = bench.env, bench.port, bench.regs
     await env.settle()
     await bench.write(IRQ_STATUS, IRQ_ALL)
     regs.irq_may = 0
     await env.cycles(4)
-    accept = env.cycle + 12
-    write_cycle = accept + latency + offset
-    clearing = cocotb.start_soon(port.write(IRQ_STATUS, bit, at=write_cycle))
-    ticket = await submit_at(env, make(), 0, accept)
-    await clearing
+    presented = env.cycle + 12
+    write_cycle = presented + latency + offset
+    writing = cocotb.start_soon(port.write(address, data, at=write_cycle))
+    ticket = await submit_at(env, make(), 0, presented)
+    await writing
     await env.settle()
     await env.cycles(8)
+    rise = irq_rise(port, presented - 1, env.cycle)
+    event = rise - 2 if rise is not None else presented + latency
+    return ticket, write_cycle, event
 
-    # The event cycle shows on o_irq when the bit rose, and is taken from the calibration otherwise
-    rise = irq_rise(port, ticket.accept_cycle - 1, env.cycle)
-    event = rise - 2 if rise is not None else ticket.accept_cycle + latency
+
+async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latency: int, offset: int) -> int:
+    """Clear bit in the cycles around the event of one request and check
+    who wins. Returns the write cycle minus the event cycle."""
+    env, port, regs = bench.env, bench.port, bench.regs
+    ticket, write_cycle, event = await placed_write(bench, make, IRQ_STATUS, bit, latency, offset)
     distance = write_cycle - event
     value = await port.read(IRQ_STATUS)
     expected = distance <= 0
@@ -917,11 +966,11 @@ async def test_reg_irq(dut):
     kinds = [("decode", lambda: Request(3, order=rng.randrange(16), page=rng.getrandbits(32)))]
     kinds.append(("check", lambda: check_error(bench, rng)))
     for name, make in kinds:
-        accept, event = await event_cycle(bench, IRQ_ERROR, make)
-        latency = event - accept
+        presented, event = await event_cycle(bench, IRQ_ERROR, make)
+        latency = event - presented
         bench.collect_errors()
         await bench.pop_all()
-        dut._log.info("ERROR event of a %s error %d cycles after acceptance", name, latency)
+        dut._log.info("ERROR event of a %s error %d cycles after the request is presented", name, latency)
         for offset in (-1, 0, 1):
             distance = await clear_race(bench, IRQ_ERROR, make, latency, offset)
             distances.setdefault(("ERROR", name), []).append(distance)
@@ -932,22 +981,225 @@ async def test_reg_irq(dut):
         env.send(Request(3, order=1))
     await bench.quiesce()
     for name, make in kinds:
-        accept, event = await event_cycle(bench, IRQ_DROPPED, make)
-        latency = event - accept
+        presented, event = await event_cycle(bench, IRQ_DROPPED, make)
+        latency = event - presented
         bench.collect_errors()
-        dut._log.info("DROPPED event of a %s error %d cycles after acceptance", name, latency)
+        dut._log.info("DROPPED event of a %s error %d cycles after the request is presented", name, latency)
         for offset in (-1, 0, 1):
             distance = await clear_race(bench, IRQ_DROPPED, make, latency, offset)
             distances.setdefault(("DROPPED", name), []).append(distance)
     dut._log.info("clearing write minus event cycle, per race: %s", distances)
     for key, values in distances.items():
-        if 0 not in values:
-            env.fail(f"no {key[0]} race of a {key[1]} error put the clearing write in the event cycle: {values}")
+        if not (min(values) < 0 and 0 in values and max(values) > 0):
+            env.fail(f"the {key[0]} races of a {key[1]} error did not put the clearing write before, in and after the event cycle: {values}")
 
     await bench.quiesce()
     await bench.write(ERR_DROPPED, 0)
     await bench.pop_all()
     await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_error_log_races(dut):
+    bench = await Bench.create(dut, seed=312, budget=40_000, name="error log races")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    log = regs.log
+
+    def make() -> Request:
+        return Request(3, order=rng.randrange(16), page=rng.getrandbits(32))
+
+    async def fill() -> None:
+        while log.level < LOG_DEPTH:
+            env.send(make())
+            await bench.quiesce()
+
+    await fill()
+    presented, event = await event_cycle(bench, IRQ_DROPPED, make)
+    latency = event - presented
+    bench.collect_errors()
+    dut._log.info("a record meets the full log %d cycles after the request is presented", latency)
+    await bench.write(IRQ_ENABLE, IRQ_ERROR | IRQ_DROPPED)
+
+    # A pop in the arrival cycle makes room first
+    distances = {"pop": [], "clear": []}
+    for offset in (-1, 0, 1, 0):
+        await fill()
+        dropped = log.dropped
+        ticket, write_cycle, event = await placed_write(bench, make, ERR_POP, 1, latency, offset)
+        distance = write_cycle - event
+        distances["pop"].append(distance)
+        if distance <= 0:
+            log.pop_head()
+            bench.collect_errors()
+        else:
+            bench.collect_errors()
+            log.pop_head()
+        await bench.quiesce()
+        level, seen = await port.read_many([ERR_LEVEL, ERR_DROPPED])
+        if (level, seen) != (log.level, log.dropped):
+            env.fail(
+                f"ERR_LEVEL {level} and ERR_DROPPED {seen} after a pop in cycle {write_cycle} and a record arriving in "
+                f"cycle {event} at a full log with {dropped} dropped, expected {log.level} and {log.dropped}"
+            )
+        await bench.check_all(" after a pop race")
+
+    # A drop in the cycle of a write to ERR_DROPPED is counted after the clear
+    for offset in (-1, 0, 1, 0):
+        await fill()
+        ticket, write_cycle, event = await placed_write(bench, make, ERR_DROPPED, 0, latency, offset)
+        distance = write_cycle - event
+        distances["clear"].append(distance)
+        if distance <= 0:
+            log.clear_dropped()
+            bench.collect_errors()
+        else:
+            bench.collect_errors()
+            log.clear_dropped()
+        await bench.quiesce()
+        seen = await port.read(ERR_DROPPED)
+        if seen != log.dropped:
+            env.fail(
+                f"ERR_DROPPED reads {seen} after a write in cycle {write_cycle} and a drop in cycle {event}, "
+                f"expected {log.dropped}"
+            )
+        await bench.check_all(" after an ERR_DROPPED race")
+    dut._log.info("write cycle minus arrival cycle, per race: %s", distances)
+    for name, values in distances.items():
+        if not (min(values) < 0 and 0 in values and max(values) > 0):
+            env.fail(f"the {name} races did not put the write before, in and after the arrival cycle: {values}")
+
+    await bench.pop_all()
+    await bench.write(ERR_DROPPED, 0)
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+async def error_latency(bench: Bench, make: Callable[[], Request]) -> int:
+    """Cycles from acceptance to the ERROR event of one request in an idle engine."""
+    env, port = bench.env, bench.port
+    await bench.write(IRQ_ENABLE, IRQ_ERROR)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await env.cycles(4)
+    ticket = await env.do(make())
+    await env.cycles(40)
+    rise = irq_rise(port, ticket.accept_cycle, env.cycle)
+    if rise is None:
+        bench.fail(f"o_irq did not rise for {ticket.request.describe()} with ERROR enabled")
+    await bench.quiesce()
+    await bench.pop_all()
+    return rise - 2 - ticket.accept_cycle
+
+
+@cocotb.test()
+async def test_reg_error_log_tie(dut):
+    bench = await Bench.create(dut, seed=313, budget=30_000, name="error log tie")
+    env, port, regs = bench.env, bench.port, bench.regs
+    rng = bench.rng
+    build = env.build
+    other = 1 if env.streams > 1 else 0
+
+    def decode() -> Request:
+        return Request(3, order=rng.randrange(16), page=rng.getrandbits(32))
+
+    def check() -> Request:
+        return check_error(bench, rng)
+
+    check_latency = await error_latency(bench, check)
+    decode_latency = await error_latency(bench, decode)
+    dut._log.info("ERROR events %d cycles after acceptance for a check error, %d for a decode error", check_latency, decode_latency)
+
+    # A FREE found bad in the engine, then a decode error timed to be found d cycles after it
+    seen = []
+    for offset in (-2, -1, 0, 1, 2, 0):
+        await env.settle()
+        start = env.cycle + 12
+        first = await submit_at(env, check(), 0, start)
+        second = await submit_at(env, decode(), other, start + 1 + check_latency - decode_latency + offset)
+        await env.settle()
+        found = (second.accept_cycle + decode_latency) - (first.accept_cycle + check_latency)
+        seen.append(found)
+        await bench.quiesce()
+        info = await port.read(ERR_INFO)
+        head = Status(info & 0x7)
+        expected = Status.BAD_REQUEST if found < 0 else Status.NOT_ALLOCATED
+        if head != expected:
+            env.fail(
+                f"the log starts with {head.name}, expected {expected.name}: check error accepted at {first.accept_cycle}, "
+                f"decode error at {second.accept_cycle}, so the decode error is found {found} cycles after the check error"
+            )
+        await bench.pop_all()
+    dut._log.info("decode minus check finding cycle, per pair: %s", seen)
+    if not (min(seen) < 0 and 0 in seen and max(seen) > 0):
+        env.fail(f"the pairs did not put the decode error before, with and after the check error: {seen}")
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_status_idle(dut):
+    bench = await Bench.create(dut, seed=314, budget=20_000, name="status idle")
+    env, port = bench.env, bench.port
+    build = env.build
+    top = build.max_order - 1
+
+    # STATUS read every cycle around one request, by two interleaved bursts
+    checked = 0
+    wrong: list[tuple[str, int, int, int]] = []
+    live: list[tuple[int, int]] = []
+    kinds = [
+        lambda: Request(Op.ALLOC, order=0),
+        lambda: Request(Op.BATCH, order=1, count=BATCH_MAX),
+        lambda: Request(Op.FREE, order=live[-1][1], page=live.pop()[0]) if live else Request(Op.ALLOC, order=top),
+        lambda: Request(3, order=2),
+        lambda: Request(Op.FREE, order=0, page=build.num_pages + 5),
+    ]
+    for make in kinds * 2:
+        for phase in (0, 1):
+            await env.settle()
+            presented = env.cycle + 6
+            reads = cocotb.start_soon(port.run([Transfer(STATUS) for _ in range(16)], at=presented + phase))
+            ticket = await submit_at(env, make(), 0, presented)
+            transfers = await reads
+            await env.settle()
+            if ticket.request.op != Op.FREE and ticket.status == Status.OK:
+                live.extend((page, ticket.request.order) for page in ticket.pages)
+            accept, response = ticket.accept_cycle, ticket.response_cycle
+            for transfer in transfers:
+                # A read shows its setup cycle
+                setup = transfer.cycle - 1
+                waiting = accept < setup < response
+                if bool(transfer.value & STATUS_IDLE) == waiting:
+                    wrong.append((ticket.request.describe(), setup - accept, response - accept, transfer.value))
+                checked += 1
+            idle_from = [t.cycle - 1 - accept for t in transfers if t.value & STATUS_IDLE and t.cycle - 1 >= response]
+            dut._log.info(
+                "%s: response valid from A+%d, first read with IDLE 1 at or after it shows A+%s",
+                ticket.request.describe(),
+                response - accept,
+                idle_from[0] if idle_from else "none",
+            )
+
+    if wrong:
+        listing = "; ".join(f"{name}: STATUS 0x{value:x} for cycle A+{at}, response valid from A+{valid}" for name, at, valid, value in wrong[:8])
+        env.fail(f"{len(wrong)} of {checked} STATUS reads disagree with the acceptance cycle A and the response cycle: {listing}")
+
+    # A response that waits to be taken does not count
+    env.monitors[0].ready_probability = 0.0
+    ticket = env.send(Request(Op.ALLOC, order=0))
+    while env.monitors[0].held is None:
+        await env.cycles(1)
+    await env.cycles(4)
+    await bench.expect_read(STATUS, STATUS_IDLE, " while a valid response is not taken")
+    if ticket.done:
+        raise TestbenchError("the response was taken with ready held low")
+    env.monitors[0].ready_probability = 1.0
+    dut._log.info("%d STATUS reads checked against acceptance and response cycles", checked)
+    await bench.quiesce()
     await bench.check_all(" at the end")
     await env.finish()
 
@@ -995,6 +1247,8 @@ async def check_new_pool(bench: Bench, what: str) -> None:
     for order in range(env.build.max_order):
         ticket = await env.do(Request(Op.ALLOC, order=order))
         env.expect(ticket, Status.NO_SPACE)
+    await bench.quiesce()
+    await bench.check_all(what + " with every block allocated")
     await env.free_all()
     await bench.quiesce()
     await bench.check_all(what + " after allocating and freeing the whole pool")
@@ -1018,7 +1272,7 @@ async def test_reg_reinit(dut):
 
     # New ranges are written under traffic and change nothing yet
     ranges = new_ranges(build, rng)
-    traffic = RandomTraffic(env, build.random_ops, seed=3111)
+    traffic = RandomTraffic(env, build.random_ops, seed=3111 + SEED_OFFSET)
     env.set_gaps(0, 2)
     env.set_backpressure([1.0, 0.5, 0.8, 0.3][: env.streams])
     traffic.start()
@@ -1064,7 +1318,7 @@ async def test_reg_reinit(dut):
     # Held requests ran on the new pool, and so does new traffic
     await bench.quiesce()
     await bench.check_all(" after the rebuild under traffic")
-    traffic = RandomTraffic(env, build.random_ops // 2, seed=3112)
+    traffic = RandomTraffic(env, build.random_ops // 2, seed=3112 + SEED_OFFSET)
     traffic.start()
     await env.settle()
     traffic.stop()
