@@ -67,7 +67,8 @@ BUILDS = {
         reset_rounds=1,
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
         "|test_alternating_alloc_free|test_frees_behind_batch|test_frees_back_to_back_all_streams"
-        "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order",
+        "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order"
+        "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow",
     ),
     "small": Build(
         "small",
@@ -92,7 +93,7 @@ BUILDS = {
         random_init=True,
         verilator_flags=("--x-initial", "unique", "--x-assign", "unique"),
         tests="test_registers|test_alloc_every_order|test_free_errors|test_free_meets_alloc_of_buddy"
-        "|test_random_mixed|test_reset_under_traffic",
+        "|test_random_mixed|test_reset_under_traffic|test_reg_reset_values",
     ),
     # Fewest orders with the most streams, so merges chain through short maps
     "chain": Build(
