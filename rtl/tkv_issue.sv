@@ -14,6 +14,7 @@ module tkv_issue
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_clear,
 
     // Head of the issue queue
     input  logic i_op_valid,
@@ -291,8 +292,11 @@ module tkv_issue
   end
 
   // Control state
+  //
+  // A clear comes from the initializer once the engine has drained, and the
+  // blocks of the new pool follow it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       count_r        <= '0;
       cap_r          <= '0;
       big_r          <= '0;
@@ -374,7 +378,10 @@ module tkv_issue
   end
 
   count_never_wraps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_wraps == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) count_wraps == '0);
+
+  no_fire_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop);
 
   count_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_over == '0);

@@ -146,6 +146,7 @@ module tkv_top
   ) u_issue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_clear      (init_clear),
       .i_op_valid   (op_valid),
       .i_op         (op_head),
       .o_op_pop     (op_pop),
