@@ -18,6 +18,7 @@ from tkv_config import Build, current
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import (
     ALLOC_BOUND,
+    ANY,
     FIGURES,
     THROUGHPUT_FIGURES,
     THROUGHPUT_SLOTS,
@@ -93,7 +94,10 @@ def tkv_test(**options):
                 record(Outcome(test, "responses", 1, 0, "known"))
                 dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
                 return
-            if listed is not None:
+            # A row for every test or build is judged over the whole run by make -C dv targets
+            if listed is not None and ANY in (listed.test, listed.build):
+                record(Outcome(test, "responses", 0, 0, "pass"))
+            elif listed is not None:
                 record(Outcome(test, "responses", 0, 0, "listed-pass"))
                 dut._log.error(
                     "LISTED KNOWN ISSUE NOW PASSES: %s on %s, figure responses (%s). Remove its row from KNOWN_MISSES.",

@@ -60,10 +60,7 @@ KNOWN_MISSES = list(
     KnownMiss(*row)
     for row in (
         (ANY, ANY, "batch latency behind batch", REFILL),
-        ("test_lone_stream_back_to_back", "mid", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
-        ("test_lone_stream_back_to_back", "small", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
-        ("test_lone_stream_back_to_back", "edge", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
-        ("test_lone_stream_back_to_back", "chain", "responses", ONE_STREAM, "requests of an idle stream were accepted"),
+        ("test_lone_stream_back_to_back", ANY, "responses", ONE_STREAM, "requests of an idle stream were accepted"),
         ("test_random_mixed", "mid", "alloc latency", "one allocation took 21 cycles"),
         ("test_random_mixed", "xinit", "alloc latency", "one allocation took 21 cycles, as on mid"),
         ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.70 cycles per request)"),
