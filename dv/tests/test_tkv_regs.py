@@ -41,7 +41,9 @@ from tkv_reg_model import (
     Access,
     RegisterModel,
     error_record,
+    decode_info,
     merge_bytes,
+    precedes,
 )
 from tkv_traffic import RandomTraffic, drain_pool
 
@@ -816,6 +818,83 @@ async def test_reg_error_log_overflow(dut):
     await bench.quiesce()
     await bench.check_all(" after a mixed burst")
     await bench.pop_all()
+    await bench.check_all(" at the end")
+    await env.finish()
+
+
+async def pop_under_traffic(bench: Bench, stop: list, popped: list) -> None:
+    """Read and pop the oldest record whenever there is one, until told to stop."""
+    port = bench.port
+    while not stop:
+        level = await port.read(ERR_LEVEL)
+        if level > LOG_DEPTH:
+            bench.fail(f"ERR_LEVEL reads {level}")
+        if level:
+            info, page = await port.read_many([ERR_INFO, ERR_PAGE])
+            await port.write(ERR_POP, 1)
+            popped.append((info, page))
+        else:
+            await bench.env.cycles(bench.rng.randrange(1, 12))
+
+
+@cocotb.test()
+async def test_reg_error_log_under_traffic(dut):
+    bench = await Bench.create(dut, seed=315, budget=60_000, name="error log under traffic")
+    env, port, regs = bench.env, bench.port, bench.regs
+    build = env.build
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    env.set_gaps(0, 2)
+
+    # Errors arrive faster than the pops take them, so some are dropped
+    popped: list[tuple[int, int]] = []
+    stop: list = []
+    first = len(env.scoreboard.history)
+    popper = cocotb.start_soon(pop_under_traffic(bench, stop, popped))
+    traffic = RandomTraffic(env, build.random_ops // 2, seed=3151 + SEED_OFFSET, error_rate=0.3)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    stop.append(True)
+    await popper
+    await bench.quiesce()
+    while await port.read(ERR_LEVEL):
+        info, page = await port.read_many([ERR_INFO, ERR_PAGE])
+        await port.write(ERR_POP, 1)
+        popped.append((info, page))
+    dropped = await port.read(ERR_DROPPED)
+    await bench.expect_read(ERR_INFO, 0, " with the log empty")
+    await bench.expect_read(ERR_PAGE, 0, " with the log empty")
+
+    # Every record popped is one error, taken in an order the finding rules allow
+    records = [record for record in map(error_record, env.scoreboard.history[first:]) if record]
+    unused = list(records)
+    order = []
+    for index, (info, page) in enumerate(popped):
+        match = next((r for r in unused if r.info == info and r.page == page), None)
+        if match is None:
+            status, stream, order, tag = decode_info(info)
+            near = [r.describe() for r in unused if r.stream == stream and r.tag == tag][:3]
+            env.fail(
+                f"popped record {index} (ERR_INFO 0x{info:08x}, ERR_PAGE 0x{page:08x}) is no error of this test; "
+                f"errors of stream {stream} with tag {tag}: {near}"
+            )
+        unused.remove(match)
+        order.append(match)
+    for later_index, later in enumerate(order):
+        for earlier in order[:later_index]:
+            if precedes(later, earlier):
+                env.fail(f"{later.describe()} was popped after {earlier.describe()}, but must have been found first")
+    if len(popped) + dropped != len(records) and dropped < DROPPED_MAX:
+        env.fail(f"{len(popped)} records popped and {dropped} dropped, against {len(records)} errors")
+    dut._log.info("%d errors: %d popped, %d dropped", len(records), len(popped), dropped)
+
+    # Interrupt bits follow what happened
+    irq = await port.read(IRQ_STATUS)
+    if bool(irq & IRQ_ERROR) != bool(popped) or bool(irq & IRQ_DROPPED) != bool(dropped):
+        env.fail(f"IRQ_STATUS reads 0x{irq:x} after {len(popped)} records and {dropped} drops")
+    await bench.write(ERR_DROPPED, 0)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    regs.log.reset()
     await bench.check_all(" at the end")
     await env.finish()
 
