@@ -1030,12 +1030,25 @@ async def test_reg_irq(dut):
     # LOW_WATER is set in every cycle of a low level, so a clear cannot take it away
     await bench.write(IRQ_ENABLE, IRQ_LOW_WATER)
     await bench.write(IRQ_STATUS, IRQ_ALL)
-    start, _ = await bench.write(WMARK, regs.wmark_mask)
-    await bench.expect_read(WMARK_STATUS, 1)
+    await env.cycles(4)
+
+    # The threshold holds from the cycle after its write, WMARK_STATUS follows
+    # in that cycle, LOW_WATER is set at its close and o_irq one cycle later.
+    start, status, irq = await port.run([Transfer(WMARK, write=True, data=regs.wmark_mask), Transfer(WMARK_STATUS), Transfer(IRQ_STATUS)])
+    regs.write(WMARK, regs.wmark_mask, 0xF, bench.model)
+    if start.error or status.value != 1:
+        env.fail(f"WMARK_STATUS reads 0x{status.value:x} in the cycle after WMARK_0 was set to its maximum")
+    if irq.value != IRQ_LOW_WATER:
+        env.fail(f"IRQ_STATUS reads 0x{irq.value:x} two cycles after LOW_WATER was set")
+    await check_irq_window(bench, start.cycle, start.cycle + 2, 0, "before the LOW_WATER event can show")
+    await check_irq_window(bench, start.cycle + 3, start.cycle + 8, 1, "from the cycle after LOW_WATER was set")
     clear, _ = await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
     await bench.expect_read(IRQ_STATUS, IRQ_LOW_WATER, " after clearing LOW_WATER while WMARK_STATUS is not zero")
-    await check_irq_window(bench, start.cycle + 6, clear.cycle + 12, 1, "while AVAIL_0 is below WMARK_0 and LOW_WATER is enabled")
-    await bench.write(WMARK, 0)
+    await check_irq_window(bench, start.cycle + 3, clear.cycle + 12, 1, "while AVAIL_0 is below WMARK_0 and LOW_WATER is enabled")
+    start, status = await port.run([Transfer(WMARK, write=True, data=0), Transfer(WMARK_STATUS)])
+    regs.write(WMARK, 0, 0xF, bench.model)
+    if start.error or status.value != 0:
+        env.fail(f"WMARK_STATUS reads 0x{status.value:x} in the cycle after WMARK_0 was set to 0")
     clear, _ = await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
     await bench.expect_read(IRQ_STATUS, 0, " after clearing LOW_WATER with every threshold at 0")
     await check_irq_window(bench, clear.cycle + 2, clear.cycle + 8, 0, "after LOW_WATER was cleared")
