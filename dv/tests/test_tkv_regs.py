@@ -360,6 +360,23 @@ async def test_reg_reset_restores(dut):
     if high:
         env.fail(f"o_irq high in cycles {high[:4]} from the second cycle of reset on, with IRQ_ENABLE reset to 0")
     dut._log.info("%d polls during initialization saw INIT_BUSY 1 and INIT_DONE 0", polls)
+
+    # A reset in the middle of traffic with errors leaves no record behind
+    for m in range(build.max_order):
+        await bench.write(WMARK + 4 * m, rng.randrange(regs.wmark_mask + 1))
+    await bench.write(IRQ_ENABLE, IRQ_ALL)
+    traffic = RandomTraffic(env, 10 * env.build.random_ops, seed=3021 + SEED_OFFSET, error_rate=0.3)
+    traffic.start()
+    await env.cycles(300)
+    level = await port.read(ERR_LEVEL)
+    await env.reset()
+    traffic.stop()
+    bench.after_reset()
+    await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after a reset under traffic")
+    await bench.check_all(" after a reset under traffic")
+    dut._log.info("reset under traffic with %d records in the log", level)
+    if not level:
+        env.fail("the log was empty when the reset came, so clearing it on reset was not checked")
     await env.finish()
 
 
