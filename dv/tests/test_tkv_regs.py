@@ -826,7 +826,10 @@ async def test_reg_error_log_overflow(dut):
     await bench.expect_read(ERR_DROPPED, DROPPED_MAX, " after more drops than it counts")
     await bench.check_all(" with a saturated drop count")
 
-    # Any write clears the drop count
+    # A write clears the drop count when it has byte 0
+    await bench.write(ERR_DROPPED, 0xFFFF_FFFF, strobe=0xE)
+    await bench.write(ERR_DROPPED, 0, strobe=0x0)
+    await bench.expect_read(ERR_DROPPED, DROPPED_MAX, " after writes without byte 0")
     await bench.write(ERR_DROPPED, 0x55)
     await bench.expect_read(ERR_DROPPED, 0, " after a write of 0x55")
     await bench.write(IRQ_STATUS, IRQ_DROPPED | IRQ_ERROR)
