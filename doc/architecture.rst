@@ -128,7 +128,7 @@ Every unit runs on ``i_clk`` with the synchronous active-low reset
 given in the numbering of their own order (``page >> order``).
 
 Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every bitmap level and order table sits in a ``tkv_bank_ram`` of 64-bit
 words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
@@ -273,8 +273,11 @@ Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every free block of the order is in exactly one place: the sorted queue of up
-to 16 entries, the bitmap, or the refill walker's staging. Every block in the
-bitmap or the staging is above every queue entry.
+to 16 entries (``tkv_free_queue``), the leaf bitmap, the refill walker's
+staging register, or a bit operation that waits for its bitmap write
+(``tkv_free_pending``). Every block outside the queue is above every queue
+entry. The map counts the blocks outside the queue itself, so it knows when
+the bitmap and staging are empty without reading them.
 
 ====================  =========  ==============================================
 Port                  Stage      Meaning
@@ -282,22 +285,32 @@ Port                  Stage      Meaning
 ``o_queue_block``     any        Queue entries, ascending, registered
 ``o_queue_count``     any        Valid queue entries, registered
 ``i_pop_n``           X1         Remove the first ``i_pop_n`` queue entries
-``i_tail``            X1         Insert a block after the pop of the same cycle
+``i_tail``            X1         Split tail, queued after the pop of the same
+                                 cycle, which must empty the map
 ``i_probe_valid``     X1         Probe ``i_probe_block``
-``o_probe_free``      X2         The probed block was free when probed
+``o_probe_free``      X2         The probed block is free, see below
 ``i_upd``             X3         Insert or remove one block
 ``i_clear``           --         Start clearing every level
-``o_busy``            --         Registered, see the ordering rules
+``o_busy``            --         See flow control below
 ``o_idle``            --         Nothing pending and the queue holds the lowest
                                  ``min(count, 16)`` free blocks
 ====================  =========  ==============================================
 
-An insert goes into the queue when it is below the last entry, evicting the
-last entry of a full queue into the bitmap, or when the queue is not full and
-the bitmap and staging are empty. An insert between the last entry and the
-staged word also joins the back of a queue that has room, and an insert into
-the staged word joins the staging. Any other insert goes into the bitmap. A
-remove takes the block out of wherever it is.
+In one cycle the queue either pops up to 16 entries through a log shifter or
+takes one sorted insert or remove, never both, because a pop and an update
+never meet on one map. The walker's append goes to the back of the queue
+ahead of the pop of the same cycle, and a split tail, whose pop empties the
+queue, is written into the first entry. Because everything outside the
+queue is above its last entry, a single compare per entry tells where an
+update belongs. An update block at or below some queue entry is a queued
+block when removed and joins the queue when inserted, evicting the last entry
+of a full queue. An insert above the last entry also joins a queue that has
+room when nothing is outside the queue, or when it lies in a word below the
+one being staged. An insert into the staged word joins the staging, and any
+other insert goes to the bitmap. A remove takes the block out of wherever it
+is. For example, with the queue ending at 30 and 41 staged, a free of 34 joins
+the staging and leaves it before 41, and a free of 4000 into an order with an
+empty bitmap is in the queue in the cycle after its update.
 
 The refill walker runs while the queue is short and the bitmap is not empty.
 It keeps one summary word per level as a cursor, streams leaf words in
@@ -305,15 +318,87 @@ address order and hands one block per cycle to the queue. It reads the next
 leaf word while the current one is being taken, so a take is speculative. The
 walker restarts from the top level when an insert lands below the word it is
 about to take or when a speculative take is cancelled, because its cursor no
-longer points at the lowest block. The summary levels are exact: a leaf word
-that turns zero or nonzero updates the level above by read-modify-write.
+longer points at the lowest block. If the queue fills while blocks are
+staged, the staged word is written back and found again later. A take starts
+only in a cycle without a probe or an update and with an empty pending
+buffer, so no bit operation on the taken word can fall between its read and
+its load. The summary levels are exact: a leaf word that turns zero or
+nonzero updates the level above by read-modify-write.
 
-An update whose word was read by the same free's probe two cycles earlier is
-written directly, without a second read, because the issue unit keeps every
-other free off that word in between. Other bit changes wait in a small buffer
-of pending bit operations until the leaf port is free, and ``o_busy`` rises
-when more than three are pending. After reset the map must be cleared before
+Bitmap writes
+^^^^^^^^^^^^^
+
+Every update of the coalescing engine is in the word that the same free
+probed two cycles earlier. The map keeps that word, corrected by every write
+to it since the read, and writes the update into it directly in the next
+cycle without a second read. Two updates to one word in consecutive cycles
+chain through the same correction, because the younger one takes the older
+one's write as it goes to the RAM. Any other bit operation (an evicted queue
+entry, an insert at the top order or from the initializer) waits in the
+pending buffer of eight entries. An entry starts its read-modify-write only
+in a cycle that has no probe and had none two cycles before, so its write
+never meets a direct write on the write port. An evicted block that waits
+there is still free state: a probe finds it, and a remove of it cancels the
+pending insert.
+
+Probe answers
+^^^^^^^^^^^^^
+
+A probe presented in cycle ``c`` answers in cycle ``c+1`` whether the block
+is free once every micro-op presented up to and including cycle ``c`` has
+been applied. This includes an ``i_upd`` of cycle ``c``, whether it is for the
+probed block or for any other block of the same word. The answer combines the
+queue, the staging, the pending buffer and the direct write in flight at the
+probe with the leaf word read in the same cycle, and the update of cycle
+``c`` overrides it when it is for the same block.
+
+Frees therefore fire back to back. For frees A, B and C fired in consecutive
+cycles, C's probe meets A's update in the same cycle and sees it, while B's
+update arrives one cycle after C's probe. The coalescing engine corrects C's
+answer for B's update itself.
+
+Rules the map relies on
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The map checks each of these with an assertion.
+
+1. A pop or a tail never comes with an update, and a probe never with a pop
+   or a tail.
+2. A tail comes only with a pop that empties the map. The plan puts tails
+   only into orders that the allocation empties.
+3. An insert is of a block that is not free, and a remove of a block that is.
+4. No micro-op arrives during a clear.
+
+An update whose word was not probed two cycles earlier is still correct, but
+it waits in the pending buffer. After reset the map must be cleared before
 use, because RAM contents are unknown. The initializer does this.
+
+Flow control
+^^^^^^^^^^^^
+
+``o_busy`` is high while a clear runs, and otherwise only when more than
+three bit operations wait in the pending buffer after the cycle's changes.
+The leaf and summary RAMs have one write port each, so they sit on flops or
+1R1W macros and raise their own ``o_busy`` only during a clear. The pending
+buffer drains one entry in every cycle ``c`` with no probe in ``c`` or
+``c-2``. Filling it therefore needs a run of frees that evict queue entries
+(inserts below the last entry of a full queue) while frees of the same or a
+lower order probe the map in nearly every cycle. For example, order-0 frees
+of even pages in descending order, one per cycle, with every odd buddy live
+and a full queue, add one entry per cycle and raise ``o_busy`` after four
+cycles. The top order is never probed, and the initializer sends no probes,
+so their inserts wait at most a cycle or two.
+
+Assertions
+^^^^^^^^^^
+
+The assertions at the end of ``tkv_free_map`` keep a reference set of the
+free blocks, one bit per block, built from the micro-ops alone. They check
+that every probe answer agrees with it, that the set holds exactly the queue
+count plus the blocks outside the queue, that every queue entry is free, that
+the queue is sorted and below every staged and pending block, that no block
+is both queued and staged, that no pending operation touches the staged word,
+and that a probed block is never both set in the bitmap and queued or staged.
 
 Refill walker and summary levels
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -403,23 +488,53 @@ cycle, and a read beside a take is always at level 1. The walker testbench
 also keeps a shadow of the leaf words and asserts that every take is the
 lowest live leaf word at the time of the take.
 
-Order table (``tkv_order_table``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Order table (``tkv_order_table``, ``tkv_mark_buffer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The order table holds one allocated bit per block of every order. A mark
-entry carries up to 16 blocks of one order and is kept in the mark buffer
-until it has been written, one read-modify-write per table word. A check
-reads the page's word at every order to which the page is aligned, looks up
-the mark buffer, and clears the bit of its own order in one atomic
-read-modify-write if it is set. Reading every aligned order in the same cycle
-decides a failed check on one snapshot. A later read of the other orders could
-see the marks of a younger allocation and answer WRONG_ORDER where
-NOT_ALLOCATED is right.
+The order table holds one allocated bit per block of every order, one
+``tkv_bank_ram`` per order. A mark carries up to 16 blocks of one order and
+waits in the mark buffer until its bits are written. A check reads the page's
+word at every order to which the page is aligned and looks up the mark
+buffer, including the mark of its own cycle, which is older. In the next
+cycle it decides its status from that one snapshot and, if the bit of its own
+order is set, clears it by writing the word back. A bit found in the mark
+buffer is taken out of its entry instead. The RAM bypass hands the write-back
+to a check of the same word in the cycle right behind, so two frees of one
+block can never both pass.
 
-The mark buffer has eight entries of up to 16 blocks and drains its oldest
-entry one table word per read-modify-write, in cycles where no check reads
-that table. ``o_busy`` rises when fewer than five entries are free, which is
-exactly the room for four cycles of marks.
+Deciding every order from one snapshot matters when checks meet. Take a live
+order-2 block at page 64 and a check of (64, order 0) followed one cycle
+later by a check of (64, order 2). The first check sees the order-2 bit and
+answers WRONG_ORDER, and the second clears it and answers OK. Had the first
+check read the other orders later, it would have found the bit already
+cleared and answered NOT_ALLOCATED. In the mirror case a failed check is
+followed one cycle later by the mark of a younger allocation, and the failed
+check still answers NOT_ALLOCATED because the mark arrived after its
+snapshot. The unit test ``order_table_live_block_other_order`` runs both
+cases with the older mark in the RAM, in the mark buffer and in the cycle of
+the first check.
+
+The mark buffer is a FIFO of seven entries. Its head drains one table word
+per cycle: the word of its lowest remaining block, with every block of the
+entry in that word merged into one read-modify-write. A drain takes the read
+port of its table only in a cycle in which no check reads that table. The
+write follows one cycle later on the write port, which a check's write-back
+never needs in the same cycle, because that check would have blocked the
+drain's read. The depth comes from the port schedule.
+
+* At most one mark arrives per cycle. ``o_busy`` is registered, and once it
+  is sampled low the marks of that cycle and of the four after it may
+  already be on their way, so five entries are kept in reserve.
+* An entry of one word leaves in the cycle after it arrives. One-word marks
+  on every cycle therefore use one entry, or two while a check holds the
+  table port. ``o_busy`` rises once more than two entries will be in use,
+  so two entries on top of the reserve keep such traffic from raising it
+  unless checks take the table port in two cycles in a row.
+
+A batch whose blocks sit in many words holds its entry for one cycle per
+word, so a run of such batches does raise ``o_busy``, because the buffer
+could overflow otherwise. The table RAMs have a free read and write port
+every cycle and raise ``o_busy`` only while they are cleared.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
@@ -428,8 +543,10 @@ Port                Stage  Meaning
 ``i_check``         X1     Check and clear ``page`` at ``order``
 ``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
 ``i_clear``         --     Start clearing every table
-``o_busy``          --     Registered, see the ordering rules
-``o_idle``          --     Mark buffer and write buffers empty
+``o_busy``          --     Registered. A clear runs, or more than two mark
+                           buffer entries will be in use
+``o_idle``          --     Mark buffer empty, no check or drain write pending,
+                           and every table RAM reports ``o_empty``
 ==================  =====  =====================================================
 
 Split engine (``tkv_split_plan``, ``tkv_split_engine``)
