@@ -594,6 +594,10 @@ a reset is taken and restarts it. A write to a single-bit control (CTRL,
 IRQ_STATUS, IRQ_ENABLE, ERR_DROPPED, ERR_POP) acts only when ``i_pstrb``
 bit 0 is set, because all of their bits live in byte 0.
 
+Software sees the map through ``sw/include/tkv_regs.h``, which holds every
+address, field position and mask and the constant reset values. It is written
+by hand from the register table in the interface specification.
+
 The unit testbench in ``dv/unit/regs`` runs the register block alone against
 the register table at three builds (``make unit-regs``). It reads and writes
 every word of the address space, checks the strobes of every RW register,

@@ -281,9 +281,39 @@ async def test_reset_mid_walk(dut):
     compare("after reset", await bench.build_pool(len(want)), want)
 
 
+@cocotb.test()
+async def test_rerun_mid_walk(dut):
+    """i_start during the clear and again in the middle of the walk starts over
+    from page 0, with the held block dropped."""
+    bench = InitBench(dut, seed=13)
+    await bench.start()
+    ranges = [(9, 3), (300, 77), (290, 20), (bench.num_pages - 5, 100)]
+    want = expected_pool(bench, ranges)
+    await bench.reset(ranges)
+    partial = await bench.build_pool(len(want), abort_after=len(want) // 3)
+    assert partial == want[: len(partial)], "partial walk differs from the expected prefix"
+    await FallingEdge(dut.i_clk)
+
+    for abort in ("walk", "clear"):
+        dut.i_start.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        for _ in range(3):
+            out = await bench.sample()
+            assert not out["valid"], f"block emitted after i_start in the {abort}"
+            await FallingEdge(dut.i_clk)
+        if abort == "walk":
+            # Start again before the clear has finished
+            dut.i_idle.value = 1
+            for cycle in range(12):
+                dut.i_busy.value = int(cycle >= 8)
+                await FallingEdge(dut.i_clk)
+    compare("after re-runs", await bench.build_pool(len(want)), want)
+
+
 # Runner
 
-COCOTB_TESTS = 4
+COCOTB_TESTS = 5
 
 BUILDS = [
     pytest.param(1 << 12, 4, id="p4096_o4"),
