@@ -716,9 +716,10 @@ address, field position and mask and the constant reset values. It is written
 by hand from the register table in the interface specification.
 
 The unit testbench in ``dv/unit/regs`` runs the register block alone against
-the register table at three builds (``make unit-regs``). It reads and writes
-every word of the address space, checks the strobes of every RW register,
-the lag and value of AVAIL_m against a sum written from the table, threshold
-compares at 0, at the value and either side of it and above ``NUM_PAGES >>
-m``, the order, drops and saturation of the error log, and the interrupt and
-REINIT sequencing.
+the register table at three builds (``make unit-regs``). It reads every word
+of the address space, writes every RO and unmapped word, checks random strobes
+on the RSV, WMARK and IRQ_ENABLE registers and byte 0 on the single-bit
+controls, the lag and value of AVAIL_m against a sum written from the table,
+threshold compares at 0, at the value and either side of it and above
+``NUM_PAGES >> m``, the order, drops and saturation of the error log, and the
+interrupt and REINIT sequencing.
