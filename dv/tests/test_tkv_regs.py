@@ -87,6 +87,7 @@ class Bench:
         self.reinit_cycle: Optional[int] = None
         self.reinit_durations: list[int] = []
         self.last_reinit = (0, 0)
+        self.reinit_accepts: list[Ticket] = []
 
     @classmethod
     async def create(cls, dut, seed: int, budget: int, name: str) -> "Bench":
@@ -196,16 +197,14 @@ class Bench:
     # Reinitialization
 
     def guard_acceptance(self) -> None:
-        """Fail on any acceptance after the REINIT write until the pool is built."""
+        """Note every acceptance after the REINIT write until the end of the
+        rebuild is seen, to be judged against the last cycle seen busy."""
         scoreboard = self.env.scoreboard
         original = type(scoreboard).on_accept.__get__(scoreboard)
 
         def guarded(cycle: int, ticket: Ticket) -> None:
             if self.reinit_cycle is not None and cycle > self.reinit_cycle:
-                raise TestbenchError(
-                    f"stream {ticket.stream} {ticket.request.describe()} was accepted at cycle {cycle}, after the "
-                    f"REINIT write of cycle {self.reinit_cycle} and before STATUS.INIT_BUSY read 0"
-                )
+                self.reinit_accepts.append(ticket)
             original(cycle, ticket)
 
         scoreboard.on_accept = guarded
@@ -270,7 +269,15 @@ class Bench:
         self.last_reinit = (write_cycle, done_cycle)
         await self.expect_read(CTRL, 0, " after the pool was built")
 
-        # No stream may be ready from the cycle after the write until the pool is built
+        # No stream may be ready or accepted from the cycle after the write
+        # until the last cycle that a STATUS read showed busy, its setup cycle
+        for ticket in self.reinit_accepts:
+            if ticket.accept_cycle < last_busy:
+                self.fail(
+                    f"stream {ticket.stream} {ticket.request.describe()} was accepted at cycle {ticket.accept_cycle}, after "
+                    f"the REINIT write of cycle {write_cycle}, while STATUS.INIT_BUSY read 1 for cycle {last_busy - 1}"
+                )
+        self.reinit_accepts = []
         for cycle in range(write_cycle + 1, last_busy):
             ready = port.req_ready.get(cycle)
             if ready is None:
