@@ -100,8 +100,9 @@ Holding is fair. Between the first cycle in which a stream presents an ALLOC
 or BATCH and the cycle that accepts it, at most NUM_STREAMS - 1 ALLOC or BATCH
 requests of other streams are accepted. A large batch therefore cannot be
 starved by smaller allocations that keep emptying the queues. FREEs of other
-streams can still be accepted in that time. With one stream requesting, the
-block can accept a request in every cycle.
+streams can still be accepted in that time. Arbitration never holds back a
+lone stream. With one stream requesting, its requests can be accepted in
+consecutive cycles until it has RSP_SLOTS requests outstanding.
 
 Latency is counted in cycles from the rising edge that accepts a request to
 the first rising edge at which its response is valid. Response backpressure
