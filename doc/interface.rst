@@ -99,7 +99,10 @@ starts at acceptance.
 Holding is fair. Between the first cycle in which a stream presents an ALLOC
 or BATCH and the cycle that accepts it, at most NUM_STREAMS - 1 ALLOC or BATCH
 requests of other streams are accepted. A large batch therefore cannot be
-starved by smaller allocations that keep emptying the queues. FREEs of other
+starved by smaller allocations that keep emptying the queues. Cycles in which
+the waiting stream's oldest response is valid and not taken do not count,
+because other streams must not wait for a stream that holds back its own
+responses. The count starts again once that response is taken. FREEs of other
 streams can still be accepted in that time. Arbitration never holds back a
 lone stream. With one stream requesting, its requests can be accepted in
 consecutive cycles until it has RSP_SLOTS requests outstanding.
