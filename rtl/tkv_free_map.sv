@@ -271,7 +271,9 @@ module tkv_free_map
   // probe, because that probe's word may be written directly in the next
   // cycle and the two writes would collide. A take also waits for a cycle
   // without an update and for an empty pending buffer, so no bit operation
-  // on the taken word can be missed between its read and its load.
+  // on the taken word can be missed between its read and its load. Neither
+  // starts in the cycle of an update, which keeps the update's placement off
+  // the read address.
   logic   rmw_ok;
   logic   take_start;
   waddr_t candidate;
@@ -279,7 +281,6 @@ module tkv_free_map
   logic   walk_start_ok;
   logic   walk_take_ok;
   logic   walk_drop;
-  logic   walk_insert;
 
   assign rmw_ok = quiet && !i_probe_valid && !cache_valid_r && !leaf_busy;
 
@@ -387,7 +388,7 @@ module tkv_free_map
       .i_op_block       (map_block),
       .i_op_cached      (map_cached),
       .o_direct         (pending_direct),
-      .i_exec_ok        (rmw_ok && !take_start),
+      .i_exec_ok        (rmw_ok && !take_start && !i_upd.valid),
       .o_exec_start     (exec_start),
       .o_exec_next_block(exec_next_block),
       .o_exec_valid     (exec_valid),
@@ -413,7 +414,24 @@ module tkv_free_map
         && !levels_set_pending;
     walk_take_ok = rmw_ok && (stage_r == S_EMPTY) && pending_empty && !i_upd.valid;
     walk_drop = !queue_room || (stage_r == S_BACK) || (rest_r == '0) || (loading_r && !load_commit);
-    walk_insert = map_valid && (map_kind == UPD_INSERT);
+  end
+
+  // Bitmap inserts reach the walker one cycle late. No take starts in the
+  // cycle of an update, so the walker still checks every insert before its
+  // next take, and the read address no longer waits for the placement.
+  logic   walk_insert_r;
+  waddr_t walk_insert_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_insert_r <= 1'b0;
+    end else begin
+      walk_insert_r <= map_valid && (map_kind == UPD_INSERT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    walk_insert_word_r <= word_of(map_block);
   end
 
   tkv_refill_walker #(
@@ -426,8 +444,8 @@ module tkv_free_map
       .i_start_ok    (walk_start_ok),
       .i_take_ok     (walk_take_ok),
       .i_drop        (walk_drop),
-      .i_insert_valid(walk_insert),
-      .i_insert_word (word_of(map_block)),
+      .i_insert_valid(walk_insert_r),
+      .i_insert_word (walk_insert_word_r),
       .o_rd_en       (walk_rd_en),
       .o_rd_level    (walk_rd_level),
       .o_rd_addr     (walk_rd_addr),
@@ -800,6 +818,23 @@ module tkv_free_map
       (probe_valid_r && !probe_upd_r) |-> !(leaf_rd_data[probe_bit_r] && place_hit_r
           && !probe_removed_r))
   else $error("probed block both in the bitmap and queued, staged or pending");
+
+  // The bitmap is seen only through probe reads, so we check it there
+  logic   probe_last_valid_r;
+  block_t probe_last_r;
+  block_t probe_block_r;
+
+  always_ff @(posedge i_clk) begin
+    probe_last_valid_r <= (queue_count != '0);
+    probe_last_r <= queue_block[qindex_t'(queue_count-1'b1)];
+    probe_block_r <= i_probe_block;
+  end
+
+  a_probe_bitmap_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (probe_valid_r && !probe_upd_r && leaf_rd_data[probe_bit_r] && !probe_removed_r
+          && probe_last_valid_r) |-> (probe_last_r < probe_block_r))
+  else $error("bitmap block %0d at or below the last queue entry", probe_block_r);
 
   a_pending_above_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_above)

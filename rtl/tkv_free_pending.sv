@@ -4,7 +4,8 @@
 // waits here for a read-modify-write slot on the leaf port. A remove that
 // meets a pending insert of the same block cancels both, so an evicted block
 // that has not reached the bitmap yet is still free state. Entries start their
-// read-modify-write lowest slot first, one per granted cycle.
+// read-modify-write lowest slot first, one per granted cycle, and the grant
+// never comes in a cycle with a new operation.
 module tkv_free_pending
   import tkv_pkg::*;
 #(
@@ -79,7 +80,7 @@ module tkv_free_pending
   logic [DEPTH-1:0] pick;
 
   always_comb begin
-    ready = valid_r & ~cancel_hit;
+    ready = valid_r;
     pick  = '0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
       if (ready[i]) begin
@@ -172,6 +173,10 @@ module tkv_free_pending
   if (HEADROOM > DEPTH) begin : g_bad_headroom
     $error("HEADROOM must not exceed DEPTH");
   end
+
+  a_exec_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exec_ok |-> !i_op_valid)
+  else $error("read-modify-write started in the cycle of a bit operation");
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enqueue |-> (free_slot != '0))
