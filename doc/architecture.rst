@@ -336,9 +336,10 @@ chain through the same correction, because the younger one takes the older
 one's write as it goes to the RAM. Any other bit operation (an evicted queue
 entry, an insert at the top order or from the initializer) waits in the
 pending buffer of eight entries. An entry starts its read-modify-write only
-in a cycle that has no probe and no update and had no probe two cycles
-before, so its write never meets a direct write on the write port, and the
-placement of an update never reaches the leaf read address. An evicted block that waits
+in a cycle that has no probe and had none two cycles before, so its write
+never meets a direct write on the write port. Below the top order it also
+waits for a cycle without an update, so the placement of an update never
+reaches the leaf read address. An evicted block that waits
 there is still free state: a probe finds it, and a remove of it cancels the
 pending insert.
 
@@ -380,23 +381,20 @@ Flow control
 ``o_busy`` is high while a clear runs, and otherwise only when more than
 three bit operations wait in the pending buffer after the cycle's changes.
 The leaf and summary RAMs have one write port each, so they sit on flops or
-1R1W macros and raise their own ``o_busy`` only during a clear. The pending
-buffer drains one entry in every cycle ``c`` with no update in ``c`` and no
-probe in ``c`` or ``c-2``, so it fills only when bit operations without a
-probe of their word keep arriving while such cycles are rare. This happens
-in two ways.
+1R1W macros and raise their own ``o_busy`` only during a clear. Below the top
+order the pending buffer drains one entry in every cycle ``c`` with no update
+in ``c`` and no probe in ``c`` or ``c-2``. It fills only when frees evict
+queue entries (inserts below the last entry of a full queue) while frees of
+the same or a lower order probe the map in nearly every cycle. For example,
+order-0 frees of even pages in descending order, one per cycle, with every
+odd buddy live and a full queue, add one entry per cycle and raise ``o_busy``
+after the fourth eviction.
 
-1. Frees evict queue entries (inserts below the last entry of a full queue)
-   while frees of the same or a lower order probe the map in nearly every
-   cycle. For example, order-0 frees of even pages in descending order, one
-   per cycle, with every odd buddy live and a full queue, add one entry per
-   cycle and raise ``o_busy`` after the fourth eviction.
-2. Frees merge up to the top order in nearly every cycle. The top order is
-   never probed, but each of its inserts is an update, and no entry starts in
-   the cycle of an update.
-
-The initializer sends one insert every two cycles and no probes, so each of
-its inserts can start its read-modify-write in the cycle after it.
+The top order is never probed, and there an entry may also start in the
+cycle of an update, so a run of merges to the top drains one entry per cycle
+and does not raise ``o_busy``. The initializer sends one insert every two
+cycles and no probes, so each of its inserts can start its read-modify-write
+in the cycle after it.
 
 Assertions
 ^^^^^^^^^^

@@ -39,6 +39,8 @@ module tkv_free_map
   localparam int unsigned LEAF_AW = (LEAF_WORDS > 1) ? $clog2(LEAF_WORDS) : 1;
   localparam int unsigned LEVEL_W = $clog2(LEVELS + 1);
   localparam int unsigned QDEPTH = TKV_QUEUE_DEPTH;
+  // The top order has no buddy, so it is never probed
+  localparam bit TOP_ORDER = (ORDER == MAX_ORDER - 1);
 
   // Pending bit operations and the room kept for four cycles of micro-ops
   localparam int unsigned PB_DEPTH = 8;
@@ -273,7 +275,9 @@ module tkv_free_map
   // without an update and for an empty pending buffer, so no bit operation
   // on the taken word can be missed between its read and its load. Neither
   // starts in the cycle of an update, which keeps the update's placement off
-  // the read address.
+  // the read address. The top order is the exception for read-modify-writes,
+  // because it is never probed and its pending buffer would otherwise not
+  // drain under a run of merges.
   logic   rmw_ok;
   logic   take_start;
   waddr_t candidate;
@@ -377,8 +381,9 @@ module tkv_free_map
 
   // Pending buffer and direct writes
   tkv_free_pending #(
-      .DEPTH   (PB_DEPTH),
-      .HEADROOM(PB_HEADROOM)
+      .DEPTH        (PB_DEPTH),
+      .HEADROOM     (PB_HEADROOM),
+      .EXEC_WITH_OPS(TOP_ORDER)
   ) u_pending (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -388,7 +393,7 @@ module tkv_free_map
       .i_op_block       (map_block),
       .i_op_cached      (map_cached),
       .o_direct         (pending_direct),
-      .i_exec_ok        (rmw_ok && !take_start && !i_upd.valid),
+      .i_exec_ok        (rmw_ok && !take_start && (TOP_ORDER || !i_upd.valid)),
       .o_exec_start     (exec_start),
       .o_exec_next_block(exec_next_block),
       .o_exec_valid     (exec_valid),

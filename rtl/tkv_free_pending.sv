@@ -4,13 +4,16 @@
 // waits here for a read-modify-write slot on the leaf port. A remove that
 // meets a pending insert of the same block cancels both, so an evicted block
 // that has not reached the bitmap yet is still free state. Entries start their
-// read-modify-write lowest slot first, one per granted cycle, and the grant
-// never comes in a cycle with a new operation.
+// read-modify-write lowest slot first, one per granted cycle. Unless
+// EXEC_WITH_OPS is set, the grant never comes in a cycle with a new
+// operation, so a start does not wait for the cancel compare.
 module tkv_free_pending
   import tkv_pkg::*;
 #(
-    parameter int unsigned DEPTH    = 8,
-    parameter int unsigned HEADROOM = 5
+    parameter int unsigned DEPTH         = 8,
+    parameter int unsigned HEADROOM      = 5,
+    // A start may share its cycle with a new operation
+    parameter bit          EXEC_WITH_OPS = 1'b0
 ) (
     input  logic   i_clk,
     input  logic   i_rst_n,
@@ -80,7 +83,7 @@ module tkv_free_pending
   logic [DEPTH-1:0] pick;
 
   always_comb begin
-    ready = valid_r;
+    ready = EXEC_WITH_OPS ? (valid_r & ~cancel_hit) : valid_r;
     pick  = '0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
       if (ready[i]) begin
@@ -174,9 +177,9 @@ module tkv_free_pending
     $error("HEADROOM must not exceed DEPTH");
   end
 
-  a_exec_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exec_ok |-> !i_op_valid)
-  else $error("read-modify-write started in the cycle of a bit operation");
+  a_exec_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exec_start |-> !(|(pick & cancel_hit)))
+  else $error("read-modify-write started for a cancelled entry");
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enqueue |-> (free_slot != '0))

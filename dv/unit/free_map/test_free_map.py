@@ -810,3 +810,21 @@ async def test_eviction_run_raises_busy(dut):
     await stream.finish()
     assert rose_after == 4, f"o_busy rose after {rose_after} evictions, the map keeps room for three"
     await drain_all(h)
+
+
+@cocotb.test()
+async def test_top_order_insert_run(dut):
+    """Inserts into the top order in every cycle, all bound for the bitmap, never raise o_busy."""
+    h = await start(dut, "p4k_o7", 57)
+    await h.load(range(0, 16))
+    await h.settle()
+    assert h.count == QUEUE_DEPTH
+    busy_cycles = 0
+    for block in range(16, 32):
+        await h.tick(upd=(UPD_INSERT, block), fired=True)
+        busy_cycles += int(h.busy)
+    for _ in range(8):
+        await h.tick()
+        busy_cycles += int(h.busy)
+    assert busy_cycles == 0, f"o_busy high in {busy_cycles} cycles of top-order inserts"
+    await drain_all(h)
