@@ -522,11 +522,54 @@ class FreeStream:
         upd = self.due()
         if block is not None:
             probe = self.fire(block)
+        note_coverage(self.harness, probe, upd)
         await self.harness.tick(probe=probe, upd=upd, pop=pop, fired=True)
 
     async def finish(self):
         while self.updates:
             await self.step()
+
+
+COVER_POINTS = (
+    "remove in the load cycle",
+    "probe in the load cycle",
+    "remove of the next staged block",
+    "insert below the queue end while draining",
+    "remove during the pending write",
+)
+
+
+def note_coverage(harness, probe, upd):
+    """Count the review's corner cases as they occur, from the map's registers.
+
+    These only show that a case was reached. The checks stay with the model.
+    """
+    h = harness
+    inst = getattr(h.dut, f"u_{h.prefix}")
+    cover = h.__dict__.setdefault("cover", dict.fromkeys(COVER_POINTS, 0))
+    stage = int(inst.stage_r.value)
+    loading = int(inst.loading_r.value) and stage == 0
+    take_word = int(inst.take_word_r.value)
+    if upd is not None and upd[0] == UPD_REMOVE and loading and upd[1] >> WORD_BITS == take_word:
+        cover["remove in the load cycle"] += 1
+    if probe is not None and loading and probe >> WORD_BITS == take_word:
+        cover["probe in the load cycle"] += 1
+    bits = int(inst.stage_bits_r.value)
+    if upd is not None and stage == 1 and bits and int(inst.stage_word_r.value) == upd[1] >> WORD_BITS:
+        lowest = (bits & -bits).bit_length() - 1
+        if upd[0] == UPD_REMOVE and upd[1] & ((1 << WORD_BITS) - 1) == lowest:
+            cover["remove of the next staged block"] += 1
+    if upd is not None and upd[0] == UPD_INSERT and stage == 1 and h.count == QUEUE_DEPTH - 1 and upd[1] < h.queue[-1]:
+        cover["insert below the queue end while draining"] += 1
+    pending = inst.u_pending
+    if upd is not None and upd[0] == UPD_REMOVE and int(pending.exec_valid_r.value) and int(pending.exec_block_r.value) == upd[1]:
+        cover["remove during the pending write"] += 1
+
+
+def report_coverage(harness, label):
+    cover = harness.__dict__.get("cover", dict.fromkeys(COVER_POINTS, 0))
+    harness.dut._log.info("%s: %s", label, ", ".join(f"{name} {count}" for name, count in cover.items()))
+    return cover
 
 
 def staged(harness, block):
@@ -672,6 +715,8 @@ async def test_eviction_race(dut):
             await drain_all(h)
     dut._log.info("eviction race: 20001 waited in the pending buffer at %d of 16 probes", pending_seen)
     assert pending_seen > 0
+    cover = report_coverage(h, "eviction race")
+    assert cover["remove during the pending write"] > 0
 
 
 async def staging_trials(harness, layout, pop, frees, delays, watch=None):
@@ -725,8 +770,16 @@ async def test_staged_buddy_merges(dut):
     hits = await staging_trials(h, layout, pop=2, frees=[(0, 40)], delays=delays)
     hits += await staging_trials(h, layout, pop=1, frees=[(0, 40)], delays=delays)
     hits += await staging_trials(h, layout, pop=1, frees=[(0, 40), (1, 44)], delays=delays)
+    # Fired in the load cycle of 41, so the remove of 45 arrives when 45 is the
+    # next block to leave the staging
+    layout = list(range(2, 34, 2)) + [41, 43, 45, 47, 300]
+    hits += await staging_trials(h, layout, pop=3, frees=[(0, 44)], delays=[None, 0, 1, 2], watch=41)
     dut._log.info("staged buddy: buddy staged at the probe in %d trials", hits)
     assert hits > 0
+    cover = report_coverage(h, "staged buddy")
+    assert cover["remove in the load cycle"] > 0
+    assert cover["probe in the load cycle"] > 0
+    assert cover["remove of the next staged block"] > 0
 
 
 @cocotb.test()
@@ -740,8 +793,16 @@ async def test_insert_below_staged(dut):
     # An insert into a word below the one being fetched or staged
     layout = list(range(15, 31)) + [100, 103, 105, 300]
     hits += await staging_trials(h, layout, pop=2, frees=[(0, 102), (1, 34), (2, 36)], delays=delays)
+    # Inserts below the queue's end while the next staged block would be appended
+    layout = [4 * k + 1 for k in range(16)] + [65, 67, 69, 71, 300]
+    hits += await staging_trials(h, layout, pop=1, frees=[(0, 10), (1, 14)], delays=delays, watch=67)
+    # Fired in the load cycle of 65, so the insert of 10 arrives while the queue
+    # holds 15 and 69 would be appended
+    hits += await staging_trials(h, layout, pop=3, frees=[(0, 10)], delays=[None, 0, 1, 2], watch=65)
     dut._log.info("insert below staging: buddy staged at the probe in %d trials", hits)
     assert hits > 0
+    cover = report_coverage(h, "insert below staging")
+    assert cover["insert below the queue end while draining"] > 0
 
 
 @cocotb.test()
@@ -827,4 +888,74 @@ async def test_top_order_insert_run(dut):
         await h.tick()
         busy_cycles += int(h.busy)
     assert busy_cycles == 0, f"o_busy high in {busy_cycles} cycles of top-order inserts"
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_clear_under_traffic(dut):
+    """A clear right after back-to-back frees, with evictions still pending and a walk
+    in progress, leaves nothing behind: every probe of the used words answers not free,
+    and a fresh load comes out exactly."""
+    h = await start(dut, "p16k_o0", 58)
+    inst = dut.u_p16k_o0
+    busy_at_clear = 0
+    for trial in range(6):
+        await restart(h)
+        await h.load(list(range(1000, 1032, 2)) + list(range(3000, 3400, 5)))
+        await h.settle()
+        await h.tick(pop=4 + trial)
+        stream = FreeStream(h)
+        block = 998
+        for _ in range(6):
+            await stream.step(block=block)
+            block -= 2
+        await stream.finish()
+        await h.settle()
+        # A pop starts the walker, then bitmap inserts without a probe of their
+        # word wait while bare probes keep the leaf port busy
+        await h.tick(pop=2 + trial)
+        for i in range(5):
+            await h.tick(probe=60 + i, upd=(UPD_INSERT, 5000 + 7 * i), fired=True)
+        pending = int(inst.u_pending.valid_r.value) != 0 or int(inst.u_pending.exec_valid_r.value)
+        walking = int(inst.u_walker.walk_r.value) != 0 or int(inst.stage_r.value) != 0
+        busy_at_clear += int(pending and walking)
+        await restart(h)
+        for name in ("rest_r", "stage_r", "direct_valid_r", "loading_r"):
+            assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
+        assert int(inst.u_pending.valid_r.value) == 0 and int(inst.u_pending.exec_valid_r.value) == 0
+        assert int(inst.u_walker.walk_r.value) == 0
+        for probe in range(900, 5100):
+            await h.tick(probe=probe)
+        layout = [7, 2000, 3001]
+        await h.load(layout)
+        await h.settle()
+        assert h.queue == layout
+        await drain_all(h)
+    dut._log.info("clear under traffic: %d of 6 clears met pending writes and a walk", busy_at_clear)
+    assert busy_at_clear > 0
+
+
+@cocotb.test()
+async def test_walker_under_probes(dut):
+    """Refill progress under a probe in every cycle, and with two probe-free cycles two
+    apart in every eight, which is what a take needs."""
+    h = await start(dut, "p16k_o0", 59)
+    await h.load([64 * word + 3 for word in range(64)])
+    await h.settle()
+    await h.tick(pop=QUEUE_DEPTH)
+    for _ in range(200):
+        await h.tick(probe=10000)
+    stalled = h.count
+    periods = 12
+    for t in range(8 * periods):
+        await h.tick(probe=None if t % 8 in (3, 5) else 10000)
+    gained = h.count - stalled
+    dut._log.info(
+        "walker under probes: %d blocks refilled in 200 cycles with a probe every cycle, "
+        "%d in %d cycles with two probe-free cycles in every eight",
+        stalled,
+        gained,
+        8 * periods,
+    )
+    assert gained >= periods - 1, f"only {gained} blocks in {periods} periods with room for a take"
     await drain_all(h)
