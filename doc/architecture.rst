@@ -319,10 +319,23 @@ leaf word while the current one is being taken, so a take is speculative. The
 walker restarts from the top level when an insert lands below the word it is
 about to take or when a speculative take is cancelled, because its cursor no
 longer points at the lowest block. If the queue fills while blocks are
-staged, the staged word is written back and found again later. A take starts
-only in a cycle without a probe or an update and with an empty pending
-buffer, so no bit operation on the taken word can fall between its read and
-its load. The summary levels are exact: a leaf word that turns zero or
+staged, the staged word is written back, in the first cycle without another
+leaf write, and found again later. A take starts only in a cycle without a
+probe or an update, two cycles after the last probe and with an empty
+pending buffer, so no bit operation on the taken word can fall between its
+read and its load.
+
+Under back-to-back frees this decides how fast a map refills. An order-0
+free probes every map below the top, and an update comes two cycles after
+its probe, so a map that is probed in every cycle never takes a leaf word.
+A take needs a cycle ``T`` with no probe in ``T`` or ``T-2``, and every
+pending entry needs one such cycle before it. Staged blocks that go back
+need a cycle ``W`` after a cycle ``W-1`` without an update. After its take a
+word's blocks join the queue one per cycle whatever the traffic, except in
+cycles where an update lands in the queue or the staging. The unit test
+``test_walker_under_probes`` (``make -C dv/unit/free_map test``) measures no
+refill in 200 cycles with a probe in every cycle, and one leaf word per eight
+cycles when cycles ``T-2`` and ``T`` of every eight have no probe. The summary levels are exact: a leaf word that turns zero or
 nonzero updates the level above by read-modify-write.
 
 Bitmap writes
