@@ -128,7 +128,7 @@ Every unit runs on ``i_clk`` with the synchronous active-low reset
 given in the numbering of their own order (``page >> order``).
 
 Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every bitmap level and order table sits in a ``tkv_bank_ram`` of 64-bit
 words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
@@ -510,23 +510,53 @@ cycle, and a read beside a take is always at level 1. The walker testbench
 also keeps a shadow of the leaf words and asserts that every take is the
 lowest live leaf word at the time of the take.
 
-Order table (``tkv_order_table``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Order table (``tkv_order_table``, ``tkv_mark_buffer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The order table holds one allocated bit per block of every order. A mark
-entry carries up to 16 blocks of one order and is kept in the mark buffer
-until it has been written, one read-modify-write per table word. A check
-reads the page's word at every order to which the page is aligned, looks up
-the mark buffer, and clears the bit of its own order in one atomic
-read-modify-write if it is set. Reading every aligned order in the same cycle
-decides a failed check on one snapshot. A later read of the other orders could
-see the marks of a younger allocation and answer WRONG_ORDER where
-NOT_ALLOCATED is right.
+The order table holds one allocated bit per block of every order, one
+``tkv_bank_ram`` per order. A mark carries up to 16 blocks of one order and
+waits in the mark buffer until its bits are written. A check reads the page's
+word at every order to which the page is aligned and looks up the mark
+buffer, including the mark of its own cycle, which is older. In the next
+cycle it decides its status from that one snapshot and, if the bit of its own
+order is set, clears it by writing the word back. A bit found in the mark
+buffer is taken out of its entry instead. The RAM bypass hands the write-back
+to a check of the same word in the cycle right behind, so two frees of one
+block can never both pass.
 
-The mark buffer has eight entries of up to 16 blocks and drains its oldest
-entry one table word per read-modify-write, in cycles where no check reads
-that table. ``o_busy`` rises when fewer than five entries are free, which is
-exactly the room for four cycles of marks.
+Deciding every order from one snapshot matters when checks meet. Take a live
+order-2 block at page 64 and a check of (64, order 0) followed one cycle
+later by a check of (64, order 2). The first check sees the order-2 bit and
+answers WRONG_ORDER, and the second clears it and answers OK. Had the first
+check read the other orders later, it would have found the bit already
+cleared and answered NOT_ALLOCATED. In the mirror case a failed check is
+followed one cycle later by the mark of a younger allocation, and the failed
+check still answers NOT_ALLOCATED because the mark arrived after its
+snapshot. The unit test ``order_table_live_block_other_order`` runs both
+cases with the older mark in the RAM, in the mark buffer and in the cycle of
+the first check.
+
+The mark buffer is a FIFO of seven entries. Its head drains one table word
+per cycle: the word of its lowest remaining block, with every block of the
+entry in that word merged into one read-modify-write. A drain takes the read
+port of its table only in a cycle in which no check reads that table. The
+write follows one cycle later on the write port, which a check's write-back
+never needs in the same cycle, because that check would have blocked the
+drain's read. The depth comes from the port schedule.
+
+* At most one mark arrives per cycle. ``o_busy`` is registered, and once it
+  is sampled low the marks of that cycle and of the four after it may
+  already be on their way, so five entries are kept in reserve.
+* An entry of one word leaves in the cycle after it arrives. One-word marks
+  on every cycle therefore use one entry, or two while a check holds the
+  table port. ``o_busy`` rises once more than two entries will be in use,
+  so two entries on top of the reserve keep such traffic from raising it
+  unless checks take the table port in two cycles in a row.
+
+A batch whose blocks sit in many words holds its entry for one cycle per
+word, so a run of such batches does raise ``o_busy``, because the buffer
+could overflow otherwise. The table RAMs have a free read and write port
+every cycle and raise ``o_busy`` only while they are cleared.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
@@ -535,8 +565,10 @@ Port                Stage  Meaning
 ``i_check``         X1     Check and clear ``page`` at ``order``
 ``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
 ``i_clear``         --     Start clearing every table
-``o_busy``          --     Registered, see the ordering rules
-``o_idle``          --     Mark buffer and write buffers empty
+``o_busy``          --     Registered. A clear runs, or more than two mark
+                           buffer entries will be in use
+``o_idle``          --     Mark buffer empty, no check or drain write pending,
+                           and every table RAM reports ``o_empty``
 ==================  =====  =====================================================
 
 Split engine (``tkv_split_plan``, ``tkv_split_engine``)
@@ -626,6 +658,90 @@ After reset the initializer clears every RAM, then walks the pool in address
 order and emits, one every two cycles, every maximal aligned block that
 avoids the reserved ranges. It starts watching ``i_busy`` four cycles after
 the clear pulse, so every map and the order table must raise ``o_busy``
-within four cycles of ``i_clear``. Each emitted block is inserted into its map through the X3
-update port and counted by the issue unit. When every map and the order table
-are idle, acceptance is enabled.
+within four cycles of ``i_clear``. Each emitted block is inserted into its
+map through the X3 update port and counted by the issue unit. When every map
+and the order table are idle, ``o_done`` rises, and with it the front end's
+acceptance enable.
+
+The ranges are latched whenever the walk is not running. We clip each one to
+the pool first: a range with a count of zero or a base at or beyond
+NUM_PAGES becomes the empty range at NUM_PAGES, and an end past the pool
+(the 33-bit sum of base and count) is cut to NUM_PAGES. A walk step then
+compares the current page with every range. If some range covers the page,
+the walk jumps to that range's end. Otherwise the block is the largest order
+to which the page is aligned and that no range starting ahead of the page
+reaches into. Overlapping ranges cost one extra jump each, and a range that
+covers the whole pool ends the walk at once with an empty pool. For example,
+with ranges (64, 40) and (100, 50) the walk jumps from page 64 to 104 and
+then to 150, where it emits page 150 at order 1.
+
+A re-initialization starts with ``i_start``, which the register block raises
+in the access cycle of the CTRL.REINIT write. ``o_done`` falls at the end of
+that cycle, so ``o_req_ready`` is low from the next cycle. Requests accepted
+up to then still run. The initializer waits until ``i_idle`` has been high
+for five cycles in a row, because the idle flags are registered and one
+acceptance in the cycle of the write shows up a cycle later. It then clears
+and walks as after reset. An ``i_start`` in the middle of a walk drops the
+block it holds and starts over the same way.
+
+Register block (``tkv_regs``, ``tkv_watermark``, ``tkv_err_log``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB slave decodes ``i_paddr`` in the setup cycle and registers
+``o_pready``, ``o_pslverr`` and ``o_prdata`` there, so the bus sees only
+flops. A write is registered in the same cycle with its data and strobes and
+takes effect at the end of the access cycle, which is the edge at which the
+master completes the transfer. The address space is split into groups of 16
+words on ``i_paddr[11:6]``: control and error log, reserved ranges, and then
+the free counts, thresholds and available counts of every order. Within a
+group the word index selects the register, and indices beyond NUM_RSV or
+MAX_ORDER decode as unmapped.
+
+The available count of every order comes from ``tkv_watermark``, a suffix
+scan over the issue unit's free counts. Level ``L`` adds the value of order
+``m + 2^(L-1)``, shifted left by ``2^(L-1)``, to the value of order ``m``,
+so after ``ceil(log2(MAX_ORDER))`` levels order ``m`` holds
+``count[m] + 2*count[m+1] + 4*count[m+2] + ...`` up to the top order. Each
+level is one adder per order followed by a register. The sums are
+``log2(NUM_PAGES)+1`` bits wide (21 at the default size), which is exact
+because the free pages never exceed the pool. With one register per level,
+AVAIL_m lags FREE_m by exactly ``ceil(log2(MAX_ORDER))`` cycles: 2 at
+MAX_ORDER 4, 3 at 5 to 8, and 4 at 9 and 10. Every value seen in AVAIL_m is
+that of one earlier cycle's counts, never a mix of two. WMARK_STATUS compares the scan's output registers with
+the thresholds without a further register, and the LOW_WATER event is the OR
+of its bits.
+
+``tkv_err_log`` is a ring of eight records that takes up to two records per
+cycle. The check error from the coalescing engine's X3 stage goes in ahead
+of the decode error from the front end. A pop written in the same cycle
+frees its place first, so a full log that is popped in the cycle a record
+arrives keeps that record. Records that find no place are dropped and
+counted, saturating at 255, and a drop in the cycle in which ERR_DROPPED is
+cleared still counts as one. The storage is not reset, and the head reads as
+zero while the log is empty.
+
+IRQ_STATUS sets a bit in every cycle that has its event, and a W1C write
+clears only the bits with no event in that cycle. ``o_irq`` is a register
+loaded with the OR over the bits set in both IRQ_STATUS and IRQ_ENABLE, so
+it follows them by one cycle. The INIT_DONE event is the rising edge of the initializer's
+``o_done``, after reset and after every REINIT.
+
+CTRL.REINIT reads 1 from the write until ``o_done`` rises again, so it
+reads the same as STATUS.INIT_BUSY after a REINIT. A write of 1 while it
+reads 1 is ignored. A REINIT written during the initialization that follows
+a reset is taken and restarts it. A write to a single-bit control (CTRL,
+IRQ_STATUS, IRQ_ENABLE, ERR_DROPPED, ERR_POP) acts only when ``i_pstrb``
+bit 0 is set, because all of their bits live in byte 0.
+
+Software sees the map through ``sw/include/tkv_regs.h``, which holds every
+address, field position and mask and the constant reset values. It is written
+by hand from the register table in the interface specification.
+
+The unit testbench in ``dv/unit/regs`` runs the register block alone against
+the register table at three builds (``make unit-regs``). It reads every word
+of the address space, writes every RO and unmapped word, checks random strobes
+on the RSV, WMARK and IRQ_ENABLE registers and byte 0 on the single-bit
+controls, the lag and value of AVAIL_m against a sum written from the table,
+threshold compares at 0, at the value and either side of it and above
+``NUM_PAGES >> m``, the order, drops and saturation of the error log, and the
+interrupt and REINIT sequencing.

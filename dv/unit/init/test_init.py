@@ -32,6 +32,9 @@ CLEAR_BUSY_CYCLES = 40
 DRAIN_CYCLES = 12
 BUSY_SHARE = 0.3
 
+# Cycles after a re-run's i_start in which the engine is still busy
+BUSY_ENGINE_CYCLES = 30
+
 # Watchdog, in cycles per walk step
 STEP_CYCLES = 8
 
@@ -162,7 +165,8 @@ class InitBench:
                 busy = 0
             if idle_from is None and clear_cycle is not None and len(blocks) >= expected_count:
                 idle_from = cycle + DRAIN_CYCLES
-            idle = int(idle_from is not None and cycle >= idle_from)
+            # The engine is quiet before the clear, as it is after a reset
+            idle = int(clear_cycle is None or (idle_from is not None and cycle >= idle_from))
             dut.i_busy.value = busy
             dut.i_idle.value = idle
 
@@ -248,6 +252,15 @@ async def test_rerun(dut):
     out = await bench.sample()
     assert not out["done"], "o_done still high after i_start"
     await FallingEdge(dut.i_clk)
+
+    # Requests still in the engine keep the clear back, and so does an idle
+    # flag that drops again before it has settled
+    for cycle in range(BUSY_ENGINE_CYCLES):
+        dut.i_idle.value = int(cycle % 4 == 3)
+        out = await bench.sample()
+        assert not out["clear"], f"o_clear pulsed {cycle} cycles after i_start with the engine busy"
+        assert not out["done"], "o_done rose before the rebuild"
+        await FallingEdge(dut.i_clk)
     compare("second run", await bench.build_pool(len(want)), want)
 
 
@@ -268,9 +281,39 @@ async def test_reset_mid_walk(dut):
     compare("after reset", await bench.build_pool(len(want)), want)
 
 
+@cocotb.test()
+async def test_rerun_mid_walk(dut):
+    """i_start during the clear and again in the middle of the walk starts over
+    from page 0, with the held block dropped."""
+    bench = InitBench(dut, seed=13)
+    await bench.start()
+    ranges = [(9, 3), (300, 77), (290, 20), (bench.num_pages - 5, 100)]
+    want = expected_pool(bench, ranges)
+    await bench.reset(ranges)
+    partial = await bench.build_pool(len(want), abort_after=len(want) // 3)
+    assert partial == want[: len(partial)], "partial walk differs from the expected prefix"
+    await FallingEdge(dut.i_clk)
+
+    for abort in ("walk", "clear"):
+        dut.i_start.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        for _ in range(3):
+            out = await bench.sample()
+            assert not out["valid"], f"block emitted after i_start in the {abort}"
+            await FallingEdge(dut.i_clk)
+        if abort == "walk":
+            # Start again before the clear has finished
+            dut.i_idle.value = 1
+            for cycle in range(12):
+                dut.i_busy.value = int(cycle >= 8)
+                await FallingEdge(dut.i_clk)
+    compare("after re-runs", await bench.build_pool(len(want)), want)
+
+
 # Runner
 
-COCOTB_TESTS = 4
+COCOTB_TESTS = 5
 
 BUILDS = [
     pytest.param(1 << 12, 4, id="p4096_o4"),
