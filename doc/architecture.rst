@@ -319,10 +319,23 @@ leaf word while the current one is being taken, so a take is speculative. The
 walker restarts from the top level when an insert lands below the word it is
 about to take or when a speculative take is cancelled, because its cursor no
 longer points at the lowest block. If the queue fills while blocks are
-staged, the staged word is written back and found again later. A take starts
-only in a cycle without a probe or an update and with an empty pending
-buffer, so no bit operation on the taken word can fall between its read and
-its load. The summary levels are exact: a leaf word that turns zero or
+staged, the staged word is written back, in the first cycle without another
+leaf write, and found again later. A take starts only in a cycle without a
+probe or an update, two cycles after the last probe and with an empty
+pending buffer, so no bit operation on the taken word can fall between its
+read and its load.
+
+Under back-to-back frees this decides how fast a map refills. An order-0
+free probes every map below the top, and an update comes two cycles after
+its probe, so a map that is probed in every cycle never takes a leaf word.
+A take needs a cycle ``T`` with no probe in ``T`` or ``T-2``, and every
+pending entry needs one such cycle before it. Staged blocks that go back
+need a cycle ``W`` after a cycle ``W-1`` without an update. After its take a
+word's blocks join the queue one per cycle whatever the traffic, except in
+cycles where an update lands in the queue or the staging. The unit test
+``test_walker_under_probes`` (``make -C dv/unit/free_map test``) measures no
+refill in 200 cycles with a probe in every cycle, and one leaf word per eight
+cycles when cycles ``T-2`` and ``T`` of every eight have no probe. The summary levels are exact: a leaf word that turns zero or
 nonzero updates the level above by read-modify-write.
 
 Bitmap writes
@@ -337,7 +350,9 @@ one's write as it goes to the RAM. Any other bit operation (an evicted queue
 entry, an insert at the top order or from the initializer) waits in the
 pending buffer of eight entries. An entry starts its read-modify-write only
 in a cycle that has no probe and had none two cycles before, so its write
-never meets a direct write on the write port. An evicted block that waits
+never meets a direct write on the write port. Below the top order it also
+waits for a cycle without an update, so the placement of an update never
+reaches the leaf read address. An evicted block that waits
 there is still free state: a probe finds it, and a remove of it cancels the
 pending insert.
 
@@ -379,15 +394,20 @@ Flow control
 ``o_busy`` is high while a clear runs, and otherwise only when more than
 three bit operations wait in the pending buffer after the cycle's changes.
 The leaf and summary RAMs have one write port each, so they sit on flops or
-1R1W macros and raise their own ``o_busy`` only during a clear. The pending
-buffer drains one entry in every cycle ``c`` with no probe in ``c`` or
-``c-2``. Filling it therefore needs a run of frees that evict queue entries
-(inserts below the last entry of a full queue) while frees of the same or a
-lower order probe the map in nearly every cycle. For example, order-0 frees
-of even pages in descending order, one per cycle, with every odd buddy live
-and a full queue, add one entry per cycle and raise ``o_busy`` after four
-cycles. The top order is never probed, and the initializer sends no probes,
-so their inserts wait at most a cycle or two.
+1R1W macros and raise their own ``o_busy`` only during a clear. Below the top
+order the pending buffer drains one entry in every cycle ``c`` with no update
+in ``c`` and no probe in ``c`` or ``c-2``. It fills only when frees evict
+queue entries (inserts below the last entry of a full queue) while frees of
+the same or a lower order probe the map in nearly every cycle. For example,
+order-0 frees of even pages in descending order, one per cycle, with every
+odd buddy live and a full queue, add one entry per cycle and raise ``o_busy``
+after the fourth eviction.
+
+The top order is never probed, and there an entry may also start in the
+cycle of an update, so a run of merges to the top drains one entry per cycle
+and does not raise ``o_busy``. The initializer sends one insert every two
+cycles and no probes, so each of its inserts can start its read-modify-write
+in the cycle after it.
 
 Assertions
 ^^^^^^^^^^
@@ -399,6 +419,8 @@ count plus the blocks outside the queue, that every queue entry is free, that
 the queue is sorted and below every staged and pending block, that no block
 is both queued and staged, that no pending operation touches the staged word,
 and that a probed block is never both set in the bitmap and queued or staged.
+The bitmap itself is only seen through probe reads, so a block found there
+is also checked to lie above the last queue entry.
 
 Refill walker and summary levels
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
