@@ -17,12 +17,17 @@ PARAMS_mid := NUM_PAGES=16384 MAX_ORDER=10 NUM_STREAMS=4
 
 UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 
-.PHONY: all lint elab test unit clean
+.PHONY: all lint lint-header elab test unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-header
+
+# The register header must compile on its own as C
+CC ?= cc
+lint-header:
+	$(CC) -fsyntax-only -Wall -Wextra -Werror -x c sw/include/tkv_regs.h
 
 # Verilator stops on any warning, and slang does with -Werror
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -41,6 +46,7 @@ test: unit top
 
 top:
 	$(MAKE) -C dv test
+	$(MAKE) -C dv targets
 
 # What CI runs, with make -k -j so that the independent parts go side by side
 ci: lint test elab

@@ -1,17 +1,31 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who saw only the
-requirements and the plan. Each row below is a fault that they showed with a
-concrete case, together with the fix that the design now carries. Rows R10 and
-R11 were found while the engine pipeline in ``architecture.rst`` was worked
-out, by tracing the same kind of cases through it. The pipeline itself has not
-yet had a separate review by people outside the design. The last column names
-the test or run that covers the case, or says plainly that nothing covers it
-yet.
+The plan has been reviewed three times, each time by reviewers who had no
+part in the design and read only the requirements and the plan, never the RTL
+or the tests. Their job was to break it. They worked concrete cases through
+the plan step by step and reported only faults they could show with a failing
+case.
 
-Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
-``make test`` on every build. Unit tests are under ``dv/unit``.
+- The first review read the plan before any RTL was written (rows R1 to R9).
+  Rows R10 and R11 were found while the engine pipeline was written down, by
+  tracing the same kind of cases through it.
+- The second review read the plan and the requirements again once the
+  pipeline, the free map queue and the flow control were written down (rows S1
+  to S6).
+- The third review read the reworked plan after the storage, free map, order
+  table and engine changes that cut the design's area and let frees fire back
+  to back (rows T1 to T13).
+
+Each row gives the failing case, its severity, the fix that the design now
+carries or the reason for none, and the test or run that covers it. Tests
+named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
+``make test``. Unit tests are under ``dv/unit``. A bound that a test still
+misses is listed as a known issue in the README and in the known-miss table of
+``dv/tb/tkv_targets.py``.
+
+First review
+------------
 
 .. list-table::
    :header-rows: 1
@@ -30,34 +44,35 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - High
      - The cache is gone. Each free map keeps a sorted queue of its lowest free
        blocks, taken out of the bitmap, so every free block is in exactly one
-       place. Probes and removes look at the queue, the walker staging and the
-       bitmap.
-     - ``test_free_below_queue_head``, ``test_free_meets_alloc_of_buddy``,
-       ``test_random_mixed``, free map unit test
+       place. Probes and removes look at the queue, the walker staging, the
+       pending bitmap writes and the bitmap.
+     - ``test_free_below_queue_head``, ``test_free_meets_bitmap_head``,
+       ``test_free_meets_alloc_of_buddy``, ``test_random_mixed``, free map
+       unit test
    * - R2
      - Probes held a whole map. Every free of order 8 or below probes map 8, so
        frees ran one per 4 to 5 cycles, and with eight streams freeing back to
        back the 32nd free was coalesced 33 to 97 cycles after acceptance
        against a bound of 28.
      - High
-     - Holds are per probed word. The issue unit keeps the frees in X1 and X2
-       in its scoreboard and holds a younger free only when the two share a
-       probed word, so frees to different words fire one per cycle.
-     - ``test_frees_back_to_back_all_streams`` and ``test_frees_behind_batch``
-       check the results and print the free latency. The latency bound is not
-       asserted yet.
+     - Frees fire back to back. A probe answers for the map after every
+       micro-op up to its own cycle, and the coalescing engine corrects its
+       answers with the update of the free one stage ahead.
+     - ``test_frees_back_to_back_all_streams``, ``test_chained_frees``,
+       ``test_frees_distinct_words_with_allocs`` (free latency checked),
+       free map unit test (back-to-back frees)
    * - R3
      - Wait rules chained unrelated operations. A batch, then a free of an
        unrelated order-3 block, then an order-1 allocation answered the
        allocation about 24 cycles after acceptance, and alternating
        allocation and free pairs took 4 to 7 cycles per pair.
      - High
-     - An allocation waits for an older free only when the free's order is at
-       or below the highest order that the allocation's plan reads. A free
-       waits for no allocation, because the order table looks up pending marks.
-     - ``test_batch_free_alloc_sequence`` (the three-request sequence, latency
-       printed), ``test_alternating_alloc_free`` (throughput printed, below
-       the target, see the README)
+     - An allocation waits for an older free only while the free is in X1 or
+       X2 and its order is at or below the highest order that the plan reads.
+       The counts that the free leaves in X3 are folded into the plan.
+     - ``test_batch_free_alloc_sequence``, ``test_alternating_alloc_free``,
+       ``test_full_pool_free_then_alloc`` (latency, delay and throughput
+       checked)
    * - R4
      - A batch of 16 blocks scattered one per leaf word (pages 64i+1) or one per
        summary word (pages 4096i) needed 23 to 40 cycles through one leaf RAM,
@@ -65,10 +80,10 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - High
      - Each map keeps its 16 lowest free blocks in a sorted register queue, so
        a batch pops its share in one cycle. The refill walker restores the
-       queue in the background.
-     - ``test_batch_scattered`` checks the results. Back-to-back batches still
-       wait for refills and miss the latency bound (see the known issues in
-       the README).
+       queue in the background, and the front end holds a request at the port
+       while its blocks are not yet queued.
+     - ``test_batch_scattered`` (both layouts, two batches back to back).
+       Batches behind batches at one order are a listed miss, see the README.
    * - R5
      - Check and clear of the allocated bit were separate steps. Two frees of
        the same top-order block in cycles 0 and 1 both passed, the order-9
@@ -84,13 +99,11 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
        acceptance, and a batch-heavy mix ran at 2.6 to 3.8 cycles per
        operation.
      - High
-     - Marks are kept per allocation in a mark buffer, written one table word
-       at a time with a mask, and looked up by every check. Checks take the
-       RAM port first. Tables over 4,096 bits have two banks with write
-       buffers.
-     - Order table unit test (burst of frees behind marks),
-       ``test_batch_capacity``, ``test_frees_behind_batch``. The throughput of
-       a batch-heavy mix is not measured yet.
+     - Marks are kept per allocation in a mark buffer, drained one table word
+       per cycle and looked up by every check. Every table is now a 1R1W
+       register file or flops, so a check and a drain share no port.
+     - Order table unit test, ``test_frees_behind_batch``,
+       ``test_batch_heavy_throughput``
    * - R7
      - A watermark built on the capacity saturated at 16 could never clear.
        With 2048 free order-9 blocks and an order-9 threshold of 64 the
@@ -98,27 +111,24 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
      - Medium
      - The watermark uses the exact capacity, summed from the exact counts in
        its own pipelined adder tree.
-     - Not covered yet. The watermarks come with the full register block.
+     - ``test_reg_watermark_thresholds`` (0, 1, capacity and one either side,
+       maximum), register unit test
    * - R8
      - Building every array up to 4,096 bits from flops put the 2^14-page build
        at 75,000 to 90,000 cells, about twice what routes in reasonable time.
      - Medium
-     - Arrays of 1,024 to 4,096 bits use ``fakeregfile_64x64``. Place and route
-       runs whole only if the netlist stays near 40,000 cells.
-     - Not measured yet. ``make synth-pnr`` has not finished. An RTL
-       elaboration counts about 51,100 flop bits at 2^14 pages, mostly in the
-       RAM write buffers, so the build is already above the size that routes
-       whole.
+     - Arrays over 512 bits sit on ``fakeregfile_64x64`` or
+       ``fakeregfile_128x64`` macros with no write buffer. Place and route runs
+       whole only if the netlist stays near 40,000 cells.
+     - ``make synth-pnr`` reports the cell count, see the README
    * - R9
      - The batch capacity check as a ten-operand adder tree after the choice of
        the order is about 1.9 to 2.0 ns against a 1.876 ns cycle.
      - Medium
      - The issue unit keeps the capacity of every order, saturated at 16, in
-       registers. An allocation that could see a stale capacity waits one
-       cycle instead.
-     - Not timed yet, because ``make synth`` has not finished. The
-       ``fired_cap_is_current`` assertion in the issue unit
-       checks in every simulation that a fired plan used the exact capacity.
+       registers.
+     - ``fired_cap_is_current`` in the issue unit checks every fired plan in
+       simulation. Timing of the issue path is reported by ``make synth``.
    * - R10
      - A failed check that reads the other orders later sees younger marks. A
        free of page 8 at order 0 that is not allocated, followed in the next
@@ -135,6 +145,196 @@ Tests named ``test_*`` are top-level cocotb tests under ``dv/tests`` and run in
        left two free buddies unmerged.
      - Medium
      - The split engine inserts the tails in the same cycle as the pops. Every
-       order that gets a tail is empty at that point, so the insert needs no
-       search.
+       order that gets a tail is empty at that point, so the tail goes into
+       the first queue entry.
      - ``test_free_merges_with_split_tails``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A queue eviction races a younger free's merge. The order-0 queue is full
+       and ends at page 20001, and page 11 is live. A free of page 10 evicts
+       20001 toward the bitmap while a free of 20000, one cycle younger,
+       probes 20001 and later removes it. If the remove finds 20001 in neither
+       the queue nor the bitmap, the block ends up free at two orders.
+     - High
+     - None needed. An evicted block waits in the pending buffer, probes see
+       it there, and a remove cancels the pending write. The design already
+       handled the case when it was run.
+     - ``test_queue_tail_pair_merge`` (three timings), free map unit test
+       ``test_eviction_race``
+   * - S2
+     - Blocks in the walker's staging register are missed. Page 41 is staged
+       and page 40 is freed, so the probe finds no buddy. With the queue
+       ending at 30 and 41 staged, a free of 34 goes to the bitmap and 41 is
+       handed out first.
+     - High
+     - None needed. Probes, removes and inserts already compare with the staged
+       word and the word being fetched, and an insert below them goes to the
+       queue.
+     - ``test_free_meets_bitmap_head``, free map unit tests
+       ``test_staged_buddy_merges`` and ``test_insert_below_staged``
+   * - S3
+     - A block freed into an empty order goes to the bitmap, so an allocation
+       accepted next waits for the walker and is delayed by more than 4
+       cycles.
+     - High
+     - None needed. An insert into a queue with room and an empty bitmap goes
+       straight into the queue.
+     - ``test_full_pool_free_then_alloc`` (delay checked against 4), free map
+       unit test ``test_free_into_empty_bitmap``
+   * - S4
+     - A batch of 16 held at the port is starved. With one order-0 page free
+       in each leaf word, streams 0 to 6 keep asking for batches of 8 and the
+       queue never reaches 16, so stream 7 waits thousands of cycles.
+     - High
+     - ALLOC and BATCH requests take round-robin turns of their own. Once the
+       turn reaches a held allocation, no other allocation is accepted until
+       it is. The bound is in ``interface.rst``.
+     - ``test_batch_not_starved``, and the fairness figure in every test
+   * - S5
+     - Chained frees are accepted faster than they resolve. With MAX_ORDER 4
+       and eight streams freeing pages of one 256-page region, each free
+       waited two cycles for the one before and the 16th took about 22 cycles
+       against 16.
+     - High
+     - Frees fire back to back (see R2), so a chain of frees adds no wait.
+     - ``test_chained_frees`` on the ``chain`` build
+   * - S6
+     - A wrong-order free could report NOT_ALLOCATED. A live order-2 block
+       starts at page 64, and a free of (64, order 0) is followed one cycle
+       later by a free of (64, order 2). A late read of the other orders
+       would find the block already cleared.
+     - Medium
+     - None needed. The check reads every aligned order in one snapshot (see
+       R10). The design already handled the case and its mirror.
+     - ``test_free_wrong_order_pair``, order table unit test
+       ``order_table_live_block_other_order``
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A mark-buffer take-out races the next check or the drain. A free takes
+       block X out of its mark entry one cycle after its lookup, and a second
+       free of X, or a drain of X's word, in that cycle still sees X in the
+       entry.
+     - High
+     - TBD_T1
+     - TBD_T1C
+   * - T2
+     - The order table's busy held accepted requests inside the engine. Four
+       batches of 16 scattered blocks fill the mark buffer, and a request
+       accepted just before busy rose waits until the drain catches up, about
+       32 cycles for an allocation and 33 for a free.
+     - High
+     - TBD_T2
+     - TBD_T2C
+   * - T3
+     - A repeated grant to a lone stream admits a batch of 16 right after a
+       batch of 15, and the second waits inside for the walker, about 25
+       cycles.
+     - High
+     - TBD_T3
+     - TBD_T3C
+   * - T4
+     - A walker take protects only the cycle of its read. A remove or probe
+       that arrives in the cycle the word loads into staging could miss it.
+     - High
+     - None needed. Removes and probes in the load cycle already see the
+       arriving word.
+     - Free map unit tests ``test_staged_buddy_merges`` and
+       ``test_insert_below_staged``
+   * - T5
+     - A staging append meets an update in the same cycle. An insert below the
+       end of a 15-entry queue, or a remove of the block being appended, could
+       lose or duplicate a block.
+     - High
+     - None needed for the block. The append is suppressed in a cycle whose
+       update lands in the queue or the staging. A write-back of staged blocks
+       can be delayed by an update in every cycle (see T9).
+     - Free map unit tests ``test_insert_below_staged`` and
+       ``test_staged_buddy_merges``
+   * - T6
+     - A pending bitmap write in flight meets a remove of the same block, so
+       the block could end up both in the bitmap and inside a merged block.
+     - High
+     - None needed. An entry leaves the pending buffer at its read, and a
+       remove after that goes through the direct write.
+     - Free map unit test ``test_eviction_race``
+   * - T7
+     - A re-initialization could start while marks, pending writes or a walk
+       are still in flight, or leave queue entries from before it.
+     - High
+     - None needed. The initializer waits until the whole engine, every map
+       and the order table included, has been idle for five cycles, and the
+       clear empties every queue, staging register, pending buffer and mark
+       buffer.
+     - ``test_reg_reinit``, free map unit test ``test_clear_under_traffic``,
+       order table unit test ``order_table_clear_with_marks``, initializer
+       unit test
+   * - T8
+     - A free delays an allocation by more than 4 cycles through the queue. A
+       free removes the only queued block of an order as its buddy, and an
+       allocation accepted right after it waits for the walker, 6 cycles
+       later than in an idle engine.
+     - Medium
+     - TBD_T8
+     - TBD_T8C
+   * - T9
+     - Sustained frees starve every walker. A walker take needs a cycle with no
+       probe of its map, and an order-0 free probes every map but the top one,
+       so frees on three streams in every cycle keep short queues short and
+       the allocations held for them wait for the whole burst.
+     - Medium
+     - TBD_T9
+     - Free map unit test ``test_walker_under_probes`` (no refill in 200
+       cycles with a probe in every cycle)
+   * - T10
+     - A stale capacity was exempted from the capacity wait below the order
+       of the allocation in X1. With 8 order-0 and 4 order-3 blocks, a batch
+       of 4 at order 3 in X1 and a batch of 16 at order 0 behind it, the
+       second fitted on the stale capacity of 40.
+     - Medium
+     - TBD_T10
+     - TBD_T10C
+   * - T11
+     - The fairness exception for a stream that does not take its own
+       responses was in the plan only, so a testbench written from the
+       interface would fail.
+     - Medium
+     - The exception is in ``interface.rst``.
+     - The fairness figure in every test
+   * - T12
+     - The storage section still described write buffers and a two-port mode
+       that no unit uses.
+     - Low
+     - The buffered mode and its text are gone.
+     - Bank RAM unit test
+   * - T13
+     - The initialization time in ``interface.rst`` matched neither its own
+       formula nor the new storage, and the busy handshake with the
+       initializer contradicted the flop mapping.
+     - Low
+     - The interface gives the measured time, and the initializer waits for
+       busy low after its settle cycles.
+     - ``test_reg_reset_values`` and every test's initialization
