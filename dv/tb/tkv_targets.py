@@ -51,37 +51,19 @@ class KnownMiss:
 # rule of the specification anywhere in the test.
 ANY = "*"
 
-REFILL = "back-to-back batches at one order wait for the refill walker (109 cycles at 2^20 in test_batch_scattered)"
-ONE_STREAM = "one stream is not accepted in consecutive cycles"
-CHAIN_FREE = "frees with MAX_ORDER 4 and 8 streams run over 2*MAX_ORDER+8"
-MIXED_LOAD = "batch-heavy traffic runs frees and allocations over their bounds"
+REFILL = "a batch right behind a batch at one order can wait for the refill walker or the mark buffer"
+ONE_STREAM = "one stream with two response slots is bound by its slots, and one request per two cycles needs RSP_SLOTS 3"
+MIXED_LOAD = "batch-heavy traffic fills the order table's mark buffer and frees run over 2*MAX_ORDER+8"
 
 KNOWN_MISSES = list(
     KnownMiss(*row)
     for row in (
         (ANY, ANY, "batch latency behind batch", REFILL),
-        ("test_lone_stream_back_to_back", ANY, "responses", ONE_STREAM, "requests of an idle stream were accepted"),
-        ("test_random_mixed", "mid", "alloc latency", "one allocation took 21 cycles"),
-        ("test_random_mixed", "xinit", "alloc latency", "one allocation took 21 cycles, as on mid"),
-        ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.70 cycles per request)"),
-        ("test_random_mixed", "chain", "free latency", CHAIN_FREE + " (17 cycles)"),
-        ("test_alternating_alloc_free", "mid", "accepted per cycle", "an allocation waits for an older free (0.476)"),
-        ("test_alternating_alloc_free", "default", "accepted per cycle", "an allocation waits for an older free (0.426)"),
-        ("test_alternating_alloc_free", "small", "accepted per cycle", ONE_STREAM + " (0.334)"),
-        ("test_alternating_alloc_free", "chain", "accepted per cycle", "an allocation waits for an older free (0.426)"),
-        ("test_alternating_alloc_free", "chain", "free latency", CHAIN_FREE + " (17 cycles)"),
-        ("test_batch_not_starved", "chain", "free latency", CHAIN_FREE + " (43 to 61 cycles)"),
-        ("test_batch_not_starved", "edge", "free latency", "frees among back-to-back batches (27 cycles against 22)"),
-        ("test_batch_not_starved", "default", "free latency", "frees among back-to-back batches (49 cycles against 28)"),
-        ("test_reset_under_full_traffic", "chain", "free latency", CHAIN_FREE + " (18 cycles)"),
-        ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.89 cycles per request)"),
-        ("test_batch_heavy_throughput", "mid", "alloc latency", "an allocation behind two frees took 22 cycles"),
-        ("test_batch_heavy_throughput", "chain", "cycles per request", MIXED_LOAD + " (2.24)"),
-        ("test_batch_heavy_throughput", "chain", "alloc latency", MIXED_LOAD + " (25 cycles)"),
-        ("test_batch_heavy_throughput", "chain", "batch latency", MIXED_LOAD + " (32 cycles)"),
-        ("test_batch_heavy_throughput", "chain", "free latency", MIXED_LOAD + " (33 cycles)"),
-        ("test_batch_heavy_throughput", "edge", "alloc latency", MIXED_LOAD + " (34 cycles)"),
-        ("test_batch_heavy_throughput", "edge", "free latency", MIXED_LOAD + " (33 cycles)"),
+        ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.63 cycles per request)"),
+        ("test_alternating_alloc_free", "small", "accepted per cycle", ONE_STREAM + " (0.335)"),
+        ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.84 cycles per request)"),
+        ("test_lone_stream_back_to_back", "small", "cycles per request", ONE_STREAM + " (2.98 cycles per request)"),
+        ("test_batch_heavy_throughput", "chain", "free latency", MIXED_LOAD + " (23 cycles)"),
     )
 )
 

@@ -59,12 +59,8 @@ SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
 # full run skips them, and a COCOTB_TEST_FILTER that names them still runs
 # them. The rebuild test must be skipped rather than run and waived, because
 # an RTL assertion ends the whole simulation of the build.
-KNOWN_ISSUES = {
-    "test_reg_reinit": "the free counts double after a REINIT until the issue unit clears its counts, "
-    "and the watermark assertion a_free_pages_in_pool then stops the simulation",
-    "test_reg_status_idle": "STATUS.IDLE follows the whole engine and reads 0 for 1 to 8 cycles after the last "
-    "response is valid",
-}
+# Tests that fail on the current design, skipped in a full run with their reason
+KNOWN_ISSUES: dict[str, str] = {}
 
 
 def known_issue(name: str) -> bool:
