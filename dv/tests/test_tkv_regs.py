@@ -59,7 +59,6 @@ SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
 # full run skips them, and a COCOTB_TEST_FILTER that names them still runs
 # them. The rebuild test must be skipped rather than run and waived, because
 # an RTL assertion ends the whole simulation of the build.
-# Tests that fail on the current design, skipped in a full run with their reason
 KNOWN_ISSUES: dict[str, str] = {}
 
 
