@@ -256,8 +256,10 @@ Aggregate throughput               One accepted request every 2 cycles under
 The throughput bound is stated for the default RSP_SLOTS of 2. Because a
 request holds its slot from acceptance until its response is taken, a build
 with few streams and few slots is limited by latency instead. One stream with
-one slot, for example, can accept at most one request per ALLOC latency plus
-one cycle.
+S slots can accept at most S requests per ALLOC latency plus one cycle. An
+ALLOC in an idle engine is answered after 4 cycles, so one stream needs
+RSP_SLOTS of 3 to reach one request every 2 cycles, and a one-stream build with
+2 slots stays below the bound.
 
 Registers
 ---------
