@@ -227,9 +227,10 @@ Reset and initialization
 While ``i_rst_n`` is low, and until initialization completes after it,
 ``o_req_ready`` and ``o_rsp_valid`` are low and ``STATUS.INIT_BUSY`` reads 1.
 A reset discards every outstanding request and every live allocation.
-Initialization takes about ``NUM_PAGES / 64`` cycles plus two cycles per
-block of the initial pool, for example 12,310 cycles at 2^20 pages with no
-reserved range. ``STATUS.INIT_BUSY`` tells when it has finished.
+Initialization clears every RAM in at most 128 cycles and then takes two
+cycles per block of the initial pool, for example 4,252 cycles at 2^20 pages
+with no reserved range (``make -C dv test-default`` prints it).
+``STATUS.INIT_BUSY`` tells when it has finished.
 
 Performance
 -----------
