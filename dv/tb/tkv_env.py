@@ -523,7 +523,7 @@ class Env:
         self.dut._log.info(
             "initialization finished within %d cycles, the specification gives about %d",
             self.cycle - start,
-            self.build.num_pages // 64 + 2 * blocks,
+            128 + 2 * blocks,
         )
 
     async def check_params(self) -> None:
