@@ -130,8 +130,8 @@ given in the numbering of their own order (``page >> order``).
 Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every bitmap level and order table sits in a ``tkv_bank_ram`` of 64-bit
-words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
+Every leaf bitmap, summary level of more than one word and order table sits
+in a ``tkv_bank_ram`` of 64-bit words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
 after every write of cycle ``t``, so a read-modify-write can read a word in the
 cycle in which the previous change of the same word is written. ``o_rd_data``
 is only defined in the cycle after a read. ``i_clear`` zeroes every word, and
@@ -263,11 +263,12 @@ Order  Leaf, and order table of the same size  Level 1           Levels 2 and 3
 =====  ======================================  ================  ==================
 
 In the table ``w`` is a 64-bit word, RF64 is ``fakeregfile_64x64`` and RF128
-is ``fakeregfile_128x64``. At 2^14 pages the design holds 6
-``fakeregfile_128x64`` and 6 ``fakeregfile_64x64``, and 3,584 bits of
-storage flops. At 2^20 pages it holds 513 ``fakeregfile_128x64`` and 7
-``fakeregfile_64x64``, and 2,560 bits of storage flops. These counts follow
-from the mapping rule and are not taken from a synthesis report.
+is ``fakeregfile_128x64``. A summary level of one word is kept by
+``tkv_free_levels`` in a register of its live bits rather than in a RAM
+wrapper. At 2^14 pages the design holds 6 ``fakeregfile_128x64`` and 6
+``fakeregfile_64x64`` (``make elab-mid`` lists them). At 2^20 pages it holds
+513 ``fakeregfile_128x64`` and 7 ``fakeregfile_64x64``, counted from the
+mapping rule and not from a tool report.
 
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

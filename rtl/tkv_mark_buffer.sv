@@ -179,6 +179,11 @@ module tkv_mark_buffer
     end
     mask_nxt[head_r] = mask_nxt[head_r] & ~drained;
 
+    // The pop looks at the head before this cycle's push. A push lands on the
+    // head only when the buffer is empty, and then nothing pops, so this keeps
+    // the incoming mark off the path to the pointers and the fill count.
+    pop = (fill_r != '0) && (mask_nxt[head_r] == '0);
+
     // A mark emptied by the check of its own cycle still takes an entry, which
     // keeps the lookup off the fill count. The empty entry leaves at the head.
     push = i_mark.valid && (|i_mark.mask);
@@ -187,8 +192,6 @@ module tkv_mark_buffer
       order_nxt[tail_r] = i_mark.order;
       block_nxt[tail_r] = mark_block;
     end
-
-    pop = (fill_r != '0) && (mask_nxt[head_r] == '0);
 
     head_nxt = pop ? ptr_next(head_r) : head_r;
     tail_nxt = push ? ptr_next(tail_r) : tail_r;
