@@ -28,8 +28,9 @@ module tkv_bank_ram
     input  word_t [WR_PORTS-1:0]             i_wr_data
 );
 
-  // Eight words of flops, with their write and read multiplexers, take about
-  // as much area as one fakeregfile_64x64 with its placement halo.
+  // Eight words of flops, with their write and read multiplexers, take less
+  // area than one fakeregfile_64x64 with its placement halo, and sixteen take
+  // more.
   localparam int unsigned FLOP_MAX_BITS = 512;
   localparam bit FLOPS = (DEPTH * TKV_WORD_W <= FLOP_MAX_BITS);
 
@@ -105,8 +106,8 @@ module tkv_bank_ram
     );
 
     // Write bypass
-    // A 1R1W macro returns the old word when the same word is written in the
-    // read cycle, so we take the write data instead.
+    // A 1R1W macro does not return a word written in its own read cycle, so
+    // we take the write data instead.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bypass_r <= 1'b0;
