@@ -267,8 +267,8 @@ is ``fakeregfile_128x64``. A summary level of one word is kept by
 ``tkv_free_levels`` in a register of its live bits rather than in a RAM
 wrapper. At 2^14 pages the design holds 6 ``fakeregfile_128x64`` and 6
 ``fakeregfile_64x64`` (``make elab-mid`` lists them). At 2^20 pages it holds
-513 ``fakeregfile_128x64`` and 7 ``fakeregfile_64x64``, counted from the
-mapping rule and not from a tool report.
+513 ``fakeregfile_128x64`` and 7 ``fakeregfile_64x64`` (``make
+elab-default``).
 
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
