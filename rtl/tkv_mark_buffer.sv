@@ -11,8 +11,8 @@ module tkv_mark_buffer
 #(
     parameter  int unsigned NUM_PAGES   = 1 << 20,
     parameter  int unsigned MAX_ORDER   = 10,
-    parameter  int unsigned DEPTH       = 7,
-    parameter  int unsigned MARGIN      = 5,
+    parameter  int unsigned DEPTH       = 10,
+    parameter  int unsigned MARGIN      = 8,
     localparam int unsigned PAGE_BITS   = $clog2(NUM_PAGES),
     localparam int unsigned WORD_ADDR_W = PAGE_BITS - TKV_WORD_BITS_W
 ) (

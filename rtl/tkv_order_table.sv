@@ -28,15 +28,13 @@ module tkv_order_table
   localparam int unsigned PAGE_BITS = $clog2(NUM_PAGES);
   localparam int unsigned WORD_ADDR_W = PAGE_BITS - TKV_WORD_BITS_W;
 
-  // Cycles of traffic that can still arrive once o_busy is seen high
-  localparam int unsigned ISSUE_LAG = 4;
-
-  // Once o_busy is sampled low, the marks of that cycle and of the ISSUE_LAG
-  // cycles after it must fit. An entry drains one table word per cycle, so
-  // one-word marks on every cycle hold one entry, or two when a check takes
-  // the table's port, and two more entries keep them from raising o_busy.
-  localparam int unsigned MB_MARGIN = ISSUE_LAG + 1;
-  localparam int unsigned MB_DEPTH = MB_MARGIN + 2;
+  // Marks the table takes from any cycle in which o_busy is low, whatever
+  // o_busy does later. The front end holds allocations at its port only, so
+  // the reserve covers the grant that o_busy gates, the four entries of the
+  // issue queue, and the allocations in IS, X1 and X2. Two more entries keep
+  // one-word marks on every cycle from raising o_busy.
+  localparam int unsigned MARK_RESERVE = 8;
+  localparam int unsigned MB_DEPTH = MARK_RESERVE + 2;
 
   typedef logic [PAGE_BITS-1:0] index_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
@@ -93,7 +91,7 @@ module tkv_order_table
       .NUM_PAGES(NUM_PAGES),
       .MAX_ORDER(MAX_ORDER),
       .DEPTH    (MB_DEPTH),
-      .MARGIN   (MB_MARGIN)
+      .MARGIN   (MARK_RESERVE)
   ) u_mark_buffer (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -271,6 +269,19 @@ module tkv_order_table
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (clear_write & drain_write) == '0)
   else $error("check clear and drain write one table in one cycle");
+
+  // A block is in the mark buffer or set in its table, never both. We see
+  // the RAM word at every check lookup and at every drain read, and a block
+  // in both stays so until a check or the drain reads its word.
+  a_hit_not_in_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> ((check_read_r & hit_r & ram_bit) == '0))
+  else $error("checked block both in the mark buffer and set in the table");
+
+  a_drain_not_in_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_wr_r |-> ((rd_data[drain_order_r] & drain_bits_r) == '0))
+  else $error("drained block already set in the table");
 
   a_check_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,14 +12,15 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from order_table_model import ST_OK, STATUS_NAMES, OrderTableModel
+from order_table_model import ST_NOT_ALLOCATED, ST_OK, STATUS_NAMES, OrderTableModel
 
 BATCH_MAX = 16
 PAGE_W = 20
 
-# Slots already committed ahead of the current cycle, as the issue unit may
-# have fired them before it saw o_busy
-ISSUE_LAG = 4
+# Marks the table must take from a cycle in which o_busy is low, whatever
+# o_busy does after it. The bench commits that many slots ahead whenever it
+# sees o_busy low.
+MARK_RESERVE = 8
 
 HOT_WINDOW = 1024
 PHASES = ("mixed", "mark_storm", "check_storm", "sparse")
@@ -323,6 +324,8 @@ class Bench:
         self.mark_cycle: dict[tuple[int, int], int] = {}
         self.cover = Counter()
         self.failures: list[str] = []
+        self.busy_run = 0
+        self.busy_longest = 0
 
     def drive(self, slot: Slot | None, clear: bool = False) -> None:
         dut = self.dut
@@ -413,8 +416,10 @@ class Bench:
                 self.cover["busy_mark_buffer"] += 1
         if generate and as_int(dut.u_table.ram_busy.value):
             self.failures.append(f"cycle {self.cycle}: a table RAM raised o_busy outside a clear")
+        self.busy_run = self.busy_run + 1 if busy else 0
+        self.busy_longest = max(self.busy_longest, self.busy_run)
         if generate and not busy:
-            while len(self.schedule) <= ISSUE_LAG:
+            while len(self.schedule) < MARK_RESERVE:
                 self.schedule.append(self.traffic.next_slot())
         slot = self.schedule.popleft() if self.schedule else None
 
@@ -661,6 +666,210 @@ async def order_table_one_word_marks(dut):
     assert not bench.failures, f"{len(bench.failures)} failures"
     assert all(slot.expect == ST_OK for slot in applied)
     assert busy_with_marks == 0, f"o_busy high for {busy_with_marks} cycles under one-word marks"
+
+
+class Monitor:
+    """Samples the check input and the drain port in every cycle, after the
+    inputs of the cycle have settled."""
+
+    def __init__(self, dut) -> None:
+        self.dut = dut
+        self.samples: list[dict] = []
+
+    async def run(self) -> None:
+        dut = self.dut
+        table = dut.u_table
+        buffer = table.u_mark_buffer
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            self.samples.append({
+                "check": (as_int(dut.i_check_order.value), as_int(dut.i_check_page.value))
+                if as_int(dut.i_check_valid.value) else None,
+                "drain": (as_int(table.drain_order.value), as_int(table.drain_word.value))
+                if as_int(table.drain_grant.value) else None,
+                "head": as_int(buffer.head_r.value),
+                "clear": as_int(buffer.entry_clear.value),
+            })
+
+
+def taken_entries(clear_bits: int) -> list[int]:
+    return [e for e in range(64) if (clear_bits >> (BATCH_MAX * e)) & ((1 << BATCH_MAX) - 1)]
+
+
+@cocotb.test()
+async def order_table_take_out_races(dut):
+    """Frees of a block X whose mark waits in the mark buffer, swept over the
+    cycle of the first free so that it meets every drain timing: a second
+    free of X in the next cycle while X's entry is behind the head, a drain
+    of X's word in the cycle after the take-out, and a free of X in the cycle
+    after its word was drained. The second free must answer NOT_ALLOCATED,
+    X must stay free afterwards, and every other block must stay allocated."""
+    bench = await start_bench(dut, 5)
+    monitor = Monitor(dut)
+    cocotb.start_soon(monitor.run())
+    order = 0
+    page = 64 * 20 + 3
+    ahead = [64 * word + 1 for word in range(16)]
+    entry = [64 * 22 + 5, 64 * 21 + 7, page, page + 1, page + 2, 64 * 23 + 9]
+    results = []
+
+    for gap in range(40):
+        for second in (True, False):
+            slots = [Slot(mark=(order, ahead)), Slot(mark=(order, entry))]
+            slots += [Slot() for _ in range(gap)]
+            slots.append(Slot(check=(order, page)))
+            slots.append(Slot(check=(order, page)) if second else Slot())
+            applied = await run_slots(bench, slots)
+            results.append((gap, second, applied[-2].expect, applied[-1].expect))
+
+            late = [Slot(check=(order, page))]
+            late += [Slot(check=(order, block)) for block in ahead + entry if block != page]
+            for slot in await run_slots(bench, late):
+                results.append((gap, second, "late", slot.expect))
+
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+
+    # Every timing of the review case must have been met
+    word = (page >> order) >> 6
+    cover = Counter()
+    samples = monitor.samples
+    for i in range(len(samples) - 1):
+        now, after = samples[i], samples[i + 1]
+        if now["check"] == (order, page) and now["clear"]:
+            if after["check"] == (order, page) and any(e != now["head"] for e in taken_entries(now["clear"])):
+                cover["second_free_entry_behind_head"] += 1
+            if after["drain"] == (order, word):
+                cover["drain_after_take_out"] += 1
+        if now["drain"] == (order, word) and after["check"] == (order, page):
+            cover["free_after_drain_read"] += 1
+    dut._log.info(f"cover {dict(cover)}")
+    missing = [name for name in ("second_free_entry_behind_head", "drain_after_take_out",
+                                 "free_after_drain_read") if cover[name] == 0]
+    assert not missing, f"review timings never met: {missing}"
+    assert all(result[2] is not None for result in results)
+
+
+@cocotb.test()
+async def order_table_clear_with_marks(dut):
+    """A clear while the mark buffer still holds marks of many words must
+    empty it. Before the clear o_idle must be low, after it the table must be
+    idle, every block of those marks must answer NOT_ALLOCATED, and marking
+    them again must give OK. The same is run with the clear in the cycle
+    right after a mark."""
+    bench = await start_bench(dut, 6)
+    traffic = bench.traffic
+    buffer = dut.u_table.u_mark_buffer
+    marks = [(0, [64 * (16 * j + w) + j for w in range(16)]) for j in range(3)]
+
+    for immediate in (False, True):
+        for mark in marks:
+            traffic.pending.append(traffic.apply(Slot(mark=mark)))
+        while traffic.pending or any(slot is not None and slot.mark for slot in bench.schedule):
+            await bench.step(generate=True)
+        if not immediate:
+            await bench.drain()
+        await ReadOnly()
+        busy_entries = as_int(buffer.fill_r.value)
+        idle_before = as_int(dut.o_idle.value)
+        await bench.step(generate=False, clear=True)
+        bench.schedule.clear()
+        traffic.clear()
+
+        # One cycle after the clear, too soon for a 16-word entry to drain
+        await bench.step(generate=False)
+        await ReadOnly()
+        fill_after = as_int(buffer.fill_r.value)
+        await bench.wait_until("o_busy", 0, 4 * traffic.num_pages)
+        await bench.wait_until("o_idle", 1, 400)
+        dut._log.info(f"clear with {busy_entries} entries, o_idle {idle_before} before, "
+                      f"{fill_after} entries after")
+        assert busy_entries and busy_entries > 0, "the mark buffer was empty before the clear"
+        assert idle_before == 0, "o_idle high with marks in the mark buffer"
+        assert fill_after == 0, "the clear left entries in the mark buffer"
+
+        checks = [Slot(check=(order, block << order)) for order, blocks in marks for block in blocks]
+        stale = await run_slots(bench, checks)
+        again = await run_slots(bench, [Slot(mark=mark) for mark in marks])
+        fresh = await run_slots(bench, [Slot(check=slot.check) for slot in checks])
+        assert all(slot.expect == ST_NOT_ALLOCATED for slot in stale)
+        assert len(again) == len(marks)
+        assert all(slot.expect == ST_OK for slot in fresh)
+
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+
+
+@cocotb.test()
+async def order_table_batches_after_busy_low(dut):
+    """Batches of 16 blocks in 16 table words at orders 0 to 3, two cycles
+    apart, then a batch in every cycle the reserve allows and a free of a live
+    block in every other cycle. The bench sends MARK_RESERVE marks from every
+    cycle in which it sees o_busy low, as a front end that holds requests only
+    at its port may, so the mark buffer must never overflow."""
+    bench = await start_bench(dut, 7)
+    traffic = bench.traffic
+    num_pages = traffic.num_pages
+    max_order = traffic.max_order
+    orders = list(range(min(4, max_order)))
+    rng = traffic.rng
+
+    def spread_mark(order):
+        words = (num_pages >> order) // 64
+        picked = rng.sample(range(words), min(BATCH_MAX, words))
+        blocks = []
+        for word in picked:
+            for _ in range(8):
+                block = 64 * word + rng.randrange(64)
+                if traffic.block_free(order, block) and block not in blocks:
+                    blocks.append(block)
+                    break
+        return (order, blocks) if blocks else None
+
+    for index, order in enumerate(orders):
+        traffic.pending.append(traffic.apply(Slot(mark=spread_mark(order))))
+        if index + 1 < len(orders):
+            traffic.pending.append(traffic.apply(Slot()))
+
+    # Bursts of a batch in every cycle, then frees of live blocks
+    state = {"left": 1500, "marks": len(orders)}
+
+    def fill():
+        if state["left"] == 0:
+            traffic.pending.append(traffic.apply(Slot()))
+            return
+        state["left"] -= 1
+        mark = None
+        check = None
+        if state["left"] % 120 < 40:
+            if traffic.used_pages < num_pages // 2:
+                mark = spread_mark(rng.choice(orders))
+        elif traffic.live:
+            live_order, block = rng.choice(traffic.live)
+            check = (live_order, block << live_order)
+        state["marks"] += mark is not None
+        traffic.pending.append(traffic.apply(Slot(mark=mark, check=check)))
+
+    traffic.fill = fill
+    traffic.random_fill = True
+    while state["left"] > 0 or traffic.pending:
+        await bench.step(generate=True)
+    traffic.random_fill = False
+    await bench.drain()
+    await bench.wait_until("o_idle", 1, 4000)
+    await bench.sweep()
+    await bench.wait_until("o_idle", 1, 4000)
+
+    dut._log.info(f"{state['marks']} marks, o_busy high {bench.cover['busy_cycles']} cycles, "
+                  f"longest stretch {bench.busy_longest}")
+    for failure in bench.failures[:20]:
+        dut._log.error(failure)
+    assert not bench.failures, f"{len(bench.failures)} failures"
+    assert bench.cover["busy_mark_buffer"] > 0, "the batches never raised o_busy"
+    assert not traffic.live, "sweep left live blocks in the model"
 
 
 # Builds
