@@ -127,12 +127,12 @@ Every unit runs on ``i_clk`` with the synchronous active-low reset
 ``i_rst_n``. Widths and structures come from ``tkv_pkg``. Block indices are
 given in the numbering of their own order (``page >> order``).
 
-Storage (``tkv_bank_ram``, ``tkv_ram``, ``tkv_buffered_ram``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Storage (``tkv_bank_ram``, ``tkv_ram``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every leaf bitmap, summary level of more than one word and order table sits
-in a ``tkv_bank_ram`` of 64-bit words. A read presented in cycle ``t`` returns in ``t+1`` the word as it is
-after every write of cycle ``t``, so a read-modify-write can read a word in the
+in a ``tkv_bank_ram`` of 64-bit words. A read presented in cycle ``t``
+returns in ``t+1`` the word as it is after every write of cycle ``t``, so a read-modify-write can read a word in the
 cycle in which the previous change of the same word is written. ``o_rd_data``
 is only defined in the cycle after a read. ``i_clear`` zeroes every word, and
 no read or write may arrive in the clear cycle or while ``o_busy`` is high
@@ -143,29 +143,27 @@ every RAM after reset.
 Port           Meaning
 =============  ====================================================================
 ``i_clear``    Zero every word. No access in this cycle or while the clear runs
-``o_busy``     Registered. A clear is running, or a write buffer is nearly full
-``o_empty``    No write is waiting in a buffer and no clear is running, so the
-               macro contents are final
+``o_busy``     Registered. A clear is running
+``o_empty``    No clear is running, so the macro contents are final
 ``i_rd_en``    Read ``i_rd_addr``, data in ``o_rd_data`` in the next cycle
-``i_wr_en``    Write ``i_wr_data`` to ``i_wr_addr``, one entry per write port. The
-               highest port wins when two ports write one word
+``i_wr_en``    Write ``i_wr_data`` to ``i_wr_addr``
 =============  ====================================================================
 
-The wrapper picks one of three mappings from the array size and the number
-of write ports.
+Every array in the allocator has one write port, and the wrapper picks one
+of two mappings from the array size. A flop array can also take a second
+write port (``WR_PORTS`` 2), where the higher port wins when both write one
+word, but no unit uses it. Lint and simulation reject a larger array with
+two write ports.
 
-==================  ===========================================  ================  ================
-Mapping             Used for                                     ``o_busy``        Clear takes
-==================  ===========================================  ================  ================
-Flops               Up to 512 bits (8 words)                     Never             The clear cycle
-1R1W register file  Over 512 bits with one write port            During a clear    ``min(DEPTH, M)``
-                                                                                   cycles
-Buffered banks      Over 512 bits with two write ports           Clear or buffer   ``min(B, M)``
-                                                                 near full         cycles
-==================  ===========================================  ================  ================
+==================  ===========================  ================================
+Mapping             Used for                     Clear takes
+==================  ===========================  ================================
+Flops               Up to 512 bits (8 words)     The clear cycle
+1R1W register file  Over 512 bits                ``min(DEPTH, M)`` cycles
+==================  ===========================  ================================
 
-Here ``M`` is the depth of one macro and ``B`` the depth of one bank. A clear
-writes the same row of every macro in a grid at once.
+Here ``M`` is the depth of one macro. A clear writes the same row of every
+macro in a grid at once.
 
 Flops are written directly and read through a registered address, so the
 write of the read cycle is in the word when it is read out. The register file
@@ -173,8 +171,8 @@ grid uses ``fakeregfile_64x64`` for up to 64 words and ``fakeregfile_128x64``
 above, stacked behind a registered row select. Its read port and write port
 both work every cycle, so no write ever waits. The only hazard is a write to
 the word that is read in the same cycle, for which the macro returns the old
-word, and the wrapper keeps that write in a one-word bypass. With one write
-port neither mapping can overflow, which is why ``o_busy`` only shows a clear.
+word, and the wrapper keeps that write in a one-word bypass. Neither mapping
+can overflow, which is why ``o_busy`` only shows a clear.
 
 Areas per bit, from the Liberty areas and the LEF sizes of the platform, set
 the thresholds. The flow places a 2 um halo around every macro.
@@ -193,35 +191,9 @@ two ports, so every array of more than 64 words goes on it. A flop bit costs
 about 0.55 um2 with its write and read multiplexers (``DFFHQNx1`` and two
 ``AO22x1``), which puts eight words of flops (about 280 um2) between one bare
 ``fakeregfile_64x64`` and one with its halo, and sixteen words (about 560 um2)
-above both. The single-port ``fakeram`` macros are therefore not used by any
-array with one write port. ``fakeram7_2048x39`` is not used either, because a
-pair stores 78 bits for every 64-bit word.
-
-Buffered banks
-^^^^^^^^^^^^^^
-
-An array with two write ports cannot use a 1R1W macro, so it goes to
-``tkv_buffered_ram``. No unit of the allocator has such an array today. It is
-split into two banks by the low bit of the word index when it holds more
-than 4,096 bits, and each bank is a grid of ``fakeram7_128x64`` (up to 128
-words) or ``fakeram_256x64``. The bank port schedule is as follows.
-
-1. In every cycle the client presents at most one read and at most one write
-   per port, two writes in all.
-2. A bank's port serves the read of its own bank first. In a cycle without
-   such a read it drains the oldest entry of its write buffer.
-3. A write always enters the buffer of its bank. A write to a word that is
-   already buffered merges into that entry, so a word takes at most one
-   entry. A read compares its address with the buffer and with the writes of
-   its own cycle, and the newest one wins.
-
-A bank therefore gains up to two entries in a cycle in which it is read, and
-loses one in a cycle in which it is not. Reads to one bank on every cycle
-would fill any buffer, so the buffer raises ``o_busy`` one cycle after more
-than ``WB_DEPTH - HEADROOM`` entries are taken (8 and 4 by default). A client
-must then send no more than ``HEADROOM`` further writes to the bank before it
-reads the bank less often. The assertion ``a_wb_no_overflow`` checks that no
-write is ever lost.
+above both. The single-port ``fakeram`` macros are therefore not used, and
+neither is ``fakeram7_2048x39``, because a pair stores 78 bits for every
+64-bit word.
 
 Array mapping
 ^^^^^^^^^^^^^
@@ -515,27 +487,60 @@ snapshot. The unit test ``order_table_live_block_other_order`` runs both
 cases with the older mark in the RAM, in the mark buffer and in the cycle of
 the first check.
 
-The mark buffer is a FIFO of seven entries. Its head drains one table word
+The mark buffer is a FIFO of ten entries. Its head drains one table word
 per cycle: the word of its lowest remaining block, with every block of the
 entry in that word merged into one read-modify-write. A drain takes the read
 port of its table only in a cycle in which no check reads that table. The
 write follows one cycle later on the write port, which a check's write-back
 never needs in the same cycle, because that check would have blocked the
-drain's read. The depth comes from the port schedule.
+drain's read.
 
-* At most one mark arrives per cycle. ``o_busy`` is registered, and once it
-  is sampled low the marks of that cycle and of the four after it may
-  already be on their way, so five entries are kept in reserve.
-* An entry of one word leaves in the cycle after it arrives. One-word marks
-  on every cycle therefore use one entry, or two while a check holds the
-  table port. ``o_busy`` rises once more than two entries will be in use,
-  so two entries on top of the reserve keep such traffic from raising it
-  unless checks take the table port in two cycles in a row.
+``o_busy`` is registered and rises once more than two entries will be in
+use. If it is low in cycle ``t``, the table takes the marks of cycle ``t``
+and of the cycles after it, up to eight marks in all, however many words
+each one holds and whatever ``o_busy`` does meanwhile. The front end holds
+allocations at its port and never in IS, so eight covers everything that can
+still produce a mark once the port sees ``o_busy`` high: the grant of the
+next cycle, the four entries of the issue queue and the allocations in IS,
+X1 and X2. A check adds no entry, so frees need not wait for ``o_busy`` at
+all. The two entries on top of the reserve are working room. An entry of one
+word leaves in the cycle after it arrives, so one-word marks on every cycle
+use one entry, or two while a check holds the table port, and do not raise
+``o_busy``. A batch whose blocks sit in many words holds its entry for one
+cycle per word, so a run of such batches raises ``o_busy`` for as long as
+the drain needs. The unit test ``order_table_batches_after_busy_low`` sends
+eight marks of 16 words from every cycle in which it sees ``o_busy`` low,
+starting with batches at orders 0 to 3 two cycles apart, and the assertion
+``a_no_overflow`` checks that no mark is lost.
 
-A batch whose blocks sit in many words holds its entry for one cycle per
-word, so a run of such batches does raise ``o_busy``, because the buffer
-could overflow otherwise. The table RAMs have a free read and write port
-every cycle and raise ``o_busy`` only while they are cleared.
+Checks and the drain race in three ways, all of which the design resolves in
+the cycle of the event.
+
+* A passed check takes its block out of the entry in its own cycle, so a
+  second free of the same block in the next cycle no longer finds it there
+  and answers NOT_ALLOCATED, whether the entry is at the head or behind it.
+* The drain reads the entry's mask after that take-out, so a drain of the
+  same word in the next cycle does not write the freed block back.
+* A drained block leaves its entry in the drain's read cycle. A check of it
+  in the next cycle finds it only in the RAM, where the bypass already shows
+  the drain's write, and clears the RAM bit.
+
+The unit test ``order_table_take_out_races`` sweeps the cycle of the first
+free over the drain of a two-entry buffer so that each of these timings
+occurs, and counts them. The assertions ``a_hit_not_in_ram`` and
+``a_drain_not_in_ram`` check that no block is in the mark buffer and set in
+its table at once. They compare the RAM word with the buffer at every check
+lookup and every drain read, and a block in both would stay so until one of
+them reads its word.
+
+``i_clear`` empties the mark buffer and zeroes every table, and ``o_idle``
+stays low while any entry is left, so the initializer must wait for it
+before a clear. ``order_table_clear_with_marks`` clears a buffer that still
+holds marks of 48 words, also in the cycle right after the last mark, and
+then expects NOT_ALLOCATED for every one of those blocks.
+
+The table RAMs have a free read and write port every cycle and raise
+``o_busy`` only while they are cleared.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
@@ -545,7 +550,8 @@ Port                Stage  Meaning
 ``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
 ``i_clear``         --     Start clearing every table
 ``o_busy``          --     Registered. A clear runs, or more than two mark
-                           buffer entries will be in use
+                           buffer entries will be in use. Eight marks from a
+                           cycle in which it is low always fit
 ``o_idle``          --     Mark buffer empty, no check or drain write pending,
                            and every table RAM reports ``o_empty``
 ==================  =====  =====================================================

@@ -1,18 +1,14 @@
 // RAM of 64-bit words with a one-cycle read of the newest contents
 //
 // Arrays of up to FLOP_MAX_BITS are flops and are written directly. Larger
-// arrays with one write port sit on 1R1W fakeregfile macros, which take the
-// read and the write of every cycle, so only a write to the word being read
-// needs a bypass. Arrays with two write ports go to single-port fakeram banks
-// with write buffers (tkv_buffered_ram), the only mode that can raise o_busy
-// for anything but a clear.
+// arrays sit on 1R1W fakeregfile macros, which take the read and the write of
+// every cycle, so only a write to the word being read needs a bypass. A second
+// write port is only available on flops.
 module tkv_bank_ram
   import tkv_pkg::*;
 #(
     parameter  int unsigned DEPTH    = 64,
     parameter  int unsigned WR_PORTS = 1,
-    parameter  int unsigned WB_DEPTH = 8,
-    parameter  int unsigned HEADROOM = 4,
     localparam int unsigned ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                             i_clk,
@@ -83,15 +79,14 @@ module tkv_bank_ram
     assign o_busy    = 1'b0;
     assign o_empty   = 1'b1;
 
-  end else if (WR_PORTS == 1) begin : g_regfile
+  end else begin : g_regfile
     logic  clearing;
     word_t ram_rd_data;
     logic  bypass_r;
     word_t bypass_data_r;
 
     tkv_ram #(
-        .DEPTH      (DEPTH),
-        .SINGLE_PORT(1'b0)
+        .DEPTH(DEPTH)
     ) u_ram (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
@@ -126,30 +121,11 @@ module tkv_bank_ram
     assign o_busy    = clearing;
     assign o_empty   = !clearing;
 
-  end else begin : g_buffered
-    tkv_buffered_ram #(
-        .DEPTH   (DEPTH),
-        .WR_PORTS(WR_PORTS),
-        .WB_DEPTH(WB_DEPTH),
-        .HEADROOM(HEADROOM)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_clear  (i_clear),
-        .o_busy   (o_busy),
-        .o_empty  (o_empty),
-        .i_rd_en  (i_rd_en),
-        .i_rd_addr(i_rd_addr),
-        .o_rd_data(o_rd_data),
-        .i_wr_en  (i_wr_en),
-        .i_wr_addr(i_wr_addr),
-        .i_wr_data(i_wr_data)
-    );
   end
 
 `ifndef SYNTHESIS
-  if (WR_PORTS < 1 || WR_PORTS > 2) begin : g_bad_ports
-    $error("tkv_bank_ram supports one or two write ports");
+  if (WR_PORTS < 1 || WR_PORTS > 2 || (!FLOPS && WR_PORTS > 1)) begin : g_bad_ports
+    $error("tkv_bank_ram takes two write ports only on flops");
   end
 
   if (FLOPS) begin : g_flop_checks
@@ -171,7 +147,7 @@ module tkv_bank_ram
     return beyond;
   endfunction
 
-  if (!FLOPS && (WR_PORTS == 1)) begin : g_regfile_checks
+  if (!FLOPS) begin : g_regfile_checks
     a_no_clear_in_use :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !(i_rd_en || i_wr_en[0]))
     else $error("read or write in the cycle of a clear");

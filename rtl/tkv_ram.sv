@@ -1,16 +1,14 @@
-// Grid of ASAP7 memory macros holding DEPTH 64-bit words
+// Grid of ASAP7 1R1W register file macros holding DEPTH 64-bit words
 //
-// The 1R1W grid is built from fakeregfile_64x64 up to 64 words and from
-// fakeregfile_128x64 above, and takes a read and a write in every cycle. The
-// single-port grid uses fakeram7_128x64 up to 128 words and fakeram_256x64
-// above, and takes one of them. A clear writes zero to the same row of every
-// macro at once, so it takes as many cycles as one macro has words.
+// The grid is built from fakeregfile_64x64 up to 64 words and from
+// fakeregfile_128x64 above, and takes a read and a write in every cycle. A
+// clear writes zero to the same row of every macro at once, so it takes as
+// many cycles as one macro has words.
 module tkv_ram
   import tkv_pkg::*;
 #(
-    parameter  int unsigned DEPTH       = 64,
-    parameter  bit          SINGLE_PORT = 1'b0,
-    localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -24,8 +22,7 @@ module tkv_ram
     input  word_t              i_wr_data
 );
 
-  localparam int unsigned MACRO_DEPTH = SINGLE_PORT ? ((DEPTH <= 128) ? 128 : 256)
-                                                    : ((DEPTH <= 64) ? 64 : 128);
+  localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -103,33 +100,7 @@ module tkv_ram
 
   // Macros
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    if (SINGLE_PORT) begin : g_single
-      logic        ce;
-      macro_addr_t addr;
-
-      assign ce   = row_rd[r] || row_wr[r];
-      assign addr = row_wr[r] ? wr_macro_addr : rd_macro_addr;
-
-      if (MACRO_DEPTH == 128) begin : g_ram128
-        fakeram7_128x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (row_wr[r]),
-            .addr_in(addr),
-            .wd_in  (wr_data),
-            .rd_out (row_rdata[r])
-        );
-      end else begin : g_ram256
-        fakeram_256x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (row_wr[r]),
-            .addr_in(addr),
-            .wd_in  (wr_data),
-            .rd_out (row_rdata[r])
-        );
-      end
-    end else if (MACRO_DEPTH == 64) begin : g_rf64
+    if (MACRO_DEPTH == 64) begin : g_rf64
       fakeregfile_64x64 u_macro (
           .wclk     (i_clk),
           .wen_in   (row_wr[r]),
@@ -160,12 +131,6 @@ module tkv_ram
   a_no_access_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !(i_rd_en || i_wr_en))
   else $error("read or write during a clear");
-
-  if (SINGLE_PORT) begin : g_port_check
-    a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_en && i_wr_en))
-    else $error("read and write in one cycle on a single-port grid");
-  end
 
   if (DEPTH != (1 << ADDR_W)) begin : g_addr_check
     a_addr_in_range :

@@ -1,7 +1,6 @@
 // Synthesizable sources of Tilefish-KVPA, relative to this file (read with -F)
 tkv_pkg.sv
 tkv_ram.sv
-tkv_buffered_ram.sv
 tkv_bank_ram.sv
 tkv_fifo.sv
 tkv_rr_arb.sv

@@ -1,6 +1,6 @@
 // Harness for the storage, FIFO and arbiter unit tests
 module tb_storage #(
-    localparam int unsigned NUM_RAMS   = 10,
+    localparam int unsigned NUM_RAMS   = 7,
     localparam int unsigned MAX_ADDR_W = 10,
     localparam int unsigned MAX_PORTS  = 2
 ) (
@@ -35,8 +35,8 @@ module tb_storage #(
 );
 
   // Depth and write ports of each instance
-  localparam int unsigned RAM_DEPTH[NUM_RAMS] = '{1, 8, 4, 16, 64, 256, 1024, 32, 256, 1024};
-  localparam int unsigned RAM_PORTS[NUM_RAMS] = '{1, 1, 2, 1, 1, 1, 1, 2, 2, 2};
+  localparam int unsigned RAM_DEPTH[NUM_RAMS] = '{1, 8, 4, 16, 64, 256, 1024};
+  localparam int unsigned RAM_PORTS[NUM_RAMS] = '{1, 1, 2, 1, 1, 1, 1};
 
   for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
     localparam int unsigned DEPTH = RAM_DEPTH[i];

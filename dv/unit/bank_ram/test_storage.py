@@ -10,9 +10,6 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 WORD_W = 64
 WORD_MASK = (1 << WORD_W) - 1
 FLOP_MAX_BITS = 512
-BANK_MAX_BITS = 4096
-WB_DEPTH = 8
-HEADROOM = 4
 MAX_ADDR_W = 10
 MAX_PORTS = 2
 CLOCK_NS = 10
@@ -26,48 +23,32 @@ RAMS = [
     ("rf64", 64, 1),
     ("rf256", 256, 1),
     ("rf1024", 1024, 1),
-    ("buf32x2", 32, 2),
-    ("buf256x2", 256, 2),
-    ("buf1024x2", 1024, 2),
 ]
 
 
-def mode_of(depth, wr_ports):
-    if depth * WORD_W <= FLOP_MAX_BITS:
-        return "flops"
-    return "regfile" if wr_ports == 1 else "buffered"
+def mode_of(depth):
+    return "flops" if depth * WORD_W <= FLOP_MAX_BITS else "regfile"
 
 
-def clear_cycles(depth, wr_ports):
+def clear_cycles(depth):
     """Cycles of o_busy after i_clear: one sweep of the deepest macro row."""
-    mode = mode_of(depth, wr_ports)
-    if mode == "flops":
+    if mode_of(depth) == "flops":
         return 0
-    if mode == "regfile":
-        return min(depth, 64 if depth <= 64 else 128)
-    banks = 2 if depth * WORD_W > BANK_MAX_BITS else 1
-    bank_depth = depth // banks
-    return min(bank_depth, 128 if bank_depth <= 128 else 256)
+    return min(depth, 64 if depth <= 64 else 128)
 
 
 class BankRamModel:
-    """Word contents, write buffer occupancy and flags, from the storage contract."""
+    """Word contents and flags, from the storage contract."""
 
     def __init__(self, depth, wr_ports):
         self.depth = depth
         self.wr_ports = wr_ports
-        self.mode = mode_of(depth, wr_ports)
-        buffered = self.mode == "buffered"
-        self.banks = 2 if buffered and depth * WORD_W > BANK_MAX_BITS else 1
-        self.sweep_cycles = clear_cycles(depth, wr_ports)
+        self.mode = mode_of(depth)
+        self.sweep_cycles = clear_cycles(depth)
         self.mem = [None] * depth
-        self.buffers = [[] for _ in range(self.banks)]
         self.sweep_left = 0
         self.busy = False
         self.empty = True
-
-    def bank(self, addr):
-        return addr & 1 if self.banks > 1 else 0
 
     @property
     def clearing(self):
@@ -87,35 +68,14 @@ class BankRamModel:
             if w is not None:
                 self.mem[w[0]] = w[1]
 
-        if self.mode == "buffered":
-            # A lower port writing the same word as a higher port is dropped.
-            live = []
-            for p, w in enumerate(writes):
-                if w is None:
-                    continue
-                if any(v is not None and v[0] == w[0] for v in writes[p + 1 :]):
-                    continue
-                live.append(w[0])
-
-            for b in range(self.banks):
-                buffer = self.buffers[b]
-                read_here = rd is not None and self.bank(rd) == b
-                if not self.clearing and not read_here and buffer:
-                    buffer.pop(0)
-                for addr in live:
-                    if self.bank(addr) == b and addr not in buffer:
-                        buffer.append(addr)
-                assert len(buffer) <= WB_DEPTH, f"test overfilled the write buffer of bank {b}"
-
         if self.clearing:
             self.sweep_left -= 1
         if clear:
             self.mem = [0] * self.depth
-            self.buffers = [[] for _ in range(self.banks)]
             self.sweep_left = self.sweep_cycles
 
-        self.busy = self.clearing or any(len(b) > WB_DEPTH - HEADROOM for b in self.buffers)
-        self.empty = not self.clearing and not any(self.buffers)
+        self.busy = self.clearing
+        self.empty = not self.clearing
         return expected
 
 
@@ -225,13 +185,12 @@ class Stimulus:
                     if self.rng.random() < 0.5:
                         writes[p] = (self.address(), self.data())
         elif self.phase == "pressure":
-            # Keep bank 0 busy with reads so that its buffer cannot drain.
-            rd = self.rng.randrange(0, self.depth, self.model.banks)
+            # A read and writes on every cycle
+            rd = self.rng.randrange(self.depth)
             if not busy:
                 for p in range(ports):
                     if self.rng.random() < 0.7:
-                        addr = self.rng.randrange(0, self.depth, self.model.banks)
-                        writes[p] = (addr, self.data())
+                        writes[p] = (self.rng.randrange(self.depth), self.data())
         elif self.phase == "same_word":
             addr = self.rng.choice(self.hot)
             rd = addr
@@ -254,7 +213,7 @@ class Stimulus:
                         writes[other] = (self.address(), self.data())
                 rd = addr
                 self.chain = [addr, left - 1] if left > 1 else None
-        # A user backs off while o_busy is high, so that the buffers can drain.
+        # A user backs off while a clear runs
         if busy and self.phase != "pressure" and self.rng.random() < 0.6:
             rd = None
             self.chain = None
@@ -276,10 +235,8 @@ async def bank_ram_random(dut, index):
     pending = None
     reads_checked = 0
     forwarded = 0
-    buffer_busy = 0
+    other_busy = 0
     clear_busy = 0
-    not_empty = 0
-    clears_with_pending = 0
 
     for cycle in range(cycles + 2):
         await FallingEdge(dut.i_clk)
@@ -292,8 +249,7 @@ async def bank_ram_random(dut, index):
             if model.clearing:
                 clear_busy += 1
             else:
-                buffer_busy += 1
-        not_empty += not empty
+                other_busy += 1
 
         if pending is not None:
             got = ports.rd_data
@@ -305,10 +261,9 @@ async def bank_ram_random(dut, index):
         clear = False
         rd = None
         writes = [None] * wr_ports
-        if (cycle in clear_at or (cycle > 3500 and not empty and rng.random() < 0.05)) and not model.clearing:
+        if cycle in clear_at and not model.clearing:
             clear = True
             clear_at.discard(cycle)
-            clears_with_pending += any(model.buffers)
         elif not model.clearing and cycle < cycles:
             rd, writes = stimulus.pick(busy)
             if rd is not None and any(w is not None and w[0] == rd for w in writes):
@@ -319,71 +274,17 @@ async def bank_ram_random(dut, index):
         pending = (rd, expected) if rd is not None else None
 
     dut._log.info(
-        "%s (%s): %d reads checked, %d with a same-cycle write, %d buffer busy, %d clear busy, "
-        "%d not empty, %d clears with pending writes",
+        "%s (%s): %d reads checked, %d with a same-cycle write, %d clear busy",
         name,
         model.mode,
         reads_checked,
         forwarded,
-        buffer_busy,
         clear_busy,
-        not_empty,
-        clears_with_pending,
     )
     assert reads_checked > cycles // 3
     assert forwarded > 50
     assert clear_busy >= 3 * model.sweep_cycles
-    if model.mode == "buffered":
-        assert buffer_busy > 0, "the write buffer never raised o_busy"
-        assert not_empty > cycles // 10
-        assert clears_with_pending > 0, "no clear met a pending write"
-    else:
-        assert buffer_busy == 0
-
-
-@cocotb.test()
-@cocotb.parametrize(index=[i for i, ram in enumerate(RAMS) if mode_of(ram[1], ram[2]) == "buffered"])
-async def bank_ram_empty_drain(dut, index):
-    """Writes parked under read pressure keep o_empty low until the last one
-    reaches the macro, and the words read back afterwards are the written ones."""
-    name, depth, wr_ports = RAMS[index]
-    ports = BankRamPorts(dut, index, depth, wr_ports)
-    model = BankRamModel(depth, wr_ports)
-    rng = random.Random(f"drain-{name}")
-    await reset(dut)
-
-    async def cycle(clear=False, rd=None, writes=None):
-        writes = writes or [None] * wr_ports
-        ports.drive(clear, rd, writes)
-        expected = model.step(clear, rd, writes)
-        await FallingEdge(dut.i_clk)
-        assert bool(ports.busy) == model.busy
-        assert bool(ports.empty) == model.empty
-        return expected
-
-    await FallingEdge(dut.i_clk)
-    await cycle(clear=True)
-    while model.clearing:
-        await cycle()
-
-    # Fill bank 0 while reading it every cycle
-    stride = model.banks
-    words = rng.sample(range(0, depth, stride), WB_DEPTH - HEADROOM)
-    for addr in words:
-        await cycle(rd=0, writes=[(addr, rng.getrandbits(WORD_W))] + [None] * (wr_ports - 1))
-    assert not bool(ports.empty), "o_empty high with writes parked in the buffer"
-
-    # Let it drain and count the cycles
-    drained = 0
-    while not bool(ports.empty):
-        await cycle()
-        drained += 1
-        assert drained <= WB_DEPTH, "buffer did not drain"
-    assert drained == len(words), f"drained in {drained} cycles, expected {len(words)}"
-
-    for addr in words:
-        expected = await cycle(rd=addr)
-        assert ports.rd_data == expected, f"word {addr}: {ports.rd_data:#x}, expected {expected:#x}"
+    assert other_busy == 0
 
 
 @cocotb.test()

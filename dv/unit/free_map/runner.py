@@ -16,7 +16,6 @@ SOURCES = [
     "models/fakeregfile_64x64.sv",
     "models/fakeregfile_128x64.sv",
     "tkv_ram.sv",
-    "tkv_buffered_ram.sv",
     "tkv_bank_ram.sv",
     "tkv_free_queue.sv",
     "tkv_free_pending.sv",

@@ -885,7 +885,6 @@ SOURCES = [
     "rtl/models/fakeregfile_64x64.sv",
     "rtl/models/fakeregfile_128x64.sv",
     "rtl/tkv_ram.sv",
-    "rtl/tkv_buffered_ram.sv",
     "rtl/tkv_bank_ram.sv",
     "rtl/tkv_mark_buffer.sv",
     "rtl/tkv_order_table.sv",
