@@ -712,7 +712,6 @@ async def order_table_take_out_races(dut):
     page = 64 * 20 + 3
     ahead = [64 * word + 1 for word in range(16)]
     entry = [64 * 22 + 5, 64 * 21 + 7, page, page + 1, page + 2, 64 * 23 + 9]
-    results = []
 
     for gap in range(40):
         for second in (True, False):
@@ -721,18 +720,20 @@ async def order_table_take_out_races(dut):
             slots.append(Slot(check=(order, page)))
             slots.append(Slot(check=(order, page)) if second else Slot())
             applied = await run_slots(bench, slots)
-            results.append((gap, second, applied[-2].expect, applied[-1].expect))
+            assert applied[-2].expect == ST_OK, "the model disagrees with the case"
+            if second:
+                assert applied[-1].expect == ST_NOT_ALLOCATED, "the model disagrees with the case"
 
+            # X stays free and every other block is still allocated
             late = [Slot(check=(order, page))]
             late += [Slot(check=(order, block)) for block in ahead + entry if block != page]
-            for slot in await run_slots(bench, late):
-                results.append((gap, second, "late", slot.expect))
+            await run_slots(bench, late)
 
     for failure in bench.failures[:20]:
         dut._log.error(failure)
     assert not bench.failures, f"{len(bench.failures)} failures"
 
-    # Every timing of the review case must have been met
+    # Each race timing must have occurred
     word = (page >> order) >> 6
     cover = Counter()
     samples = monitor.samples
@@ -748,8 +749,7 @@ async def order_table_take_out_races(dut):
     dut._log.info(f"cover {dict(cover)}")
     missing = [name for name in ("second_free_entry_behind_head", "drain_after_take_out",
                                  "free_after_drain_read") if cover[name] == 0]
-    assert not missing, f"review timings never met: {missing}"
-    assert all(result[2] is not None for result in results)
+    assert not missing, f"race timings never met: {missing}"
 
 
 @cocotb.test()
