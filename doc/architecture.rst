@@ -292,10 +292,23 @@ leaf word while the current one is being taken, so a take is speculative. The
 walker restarts from the top level when an insert lands below the word it is
 about to take or when a speculative take is cancelled, because its cursor no
 longer points at the lowest block. If the queue fills while blocks are
-staged, the staged word is written back and found again later. A take starts
-only in a cycle without a probe or an update and with an empty pending
-buffer, so no bit operation on the taken word can fall between its read and
-its load. The summary levels are exact: a leaf word that turns zero or
+staged, the staged word is written back, in the first cycle without another
+leaf write, and found again later. A take starts only in a cycle without a
+probe or an update, two cycles after the last probe and with an empty
+pending buffer, so no bit operation on the taken word can fall between its
+read and its load.
+
+Under back-to-back frees this decides how fast a map refills. An order-0
+free probes every map below the top, and an update comes two cycles after
+its probe, so a map that is probed in every cycle never takes a leaf word.
+A take needs a cycle ``T`` with no probe in ``T`` or ``T-2``, and every
+pending entry needs one such cycle before it. Staged blocks that go back
+need a cycle ``W`` after a cycle ``W-1`` without an update. After its take a
+word's blocks join the queue one per cycle whatever the traffic, except in
+cycles where an update lands in the queue or the staging. The unit test
+``test_walker_under_probes`` (``make -C dv/unit/free_map test``) measures no
+refill in 200 cycles with a probe in every cycle, and one leaf word per eight
+cycles when cycles ``T-2`` and ``T`` of every eight have no probe. The summary levels are exact: a leaf word that turns zero or
 nonzero updates the level above by read-modify-write.
 
 Bitmap writes
@@ -310,7 +323,9 @@ one's write as it goes to the RAM. Any other bit operation (an evicted queue
 entry, an insert at the top order or from the initializer) waits in the
 pending buffer of eight entries. An entry starts its read-modify-write only
 in a cycle that has no probe and had none two cycles before, so its write
-never meets a direct write on the write port. An evicted block that waits
+never meets a direct write on the write port. Below the top order it also
+waits for a cycle without an update, so the placement of an update never
+reaches the leaf read address. An evicted block that waits
 there is still free state: a probe finds it, and a remove of it cancels the
 pending insert.
 
@@ -352,15 +367,20 @@ Flow control
 ``o_busy`` is high while a clear runs, and otherwise only when more than
 three bit operations wait in the pending buffer after the cycle's changes.
 The leaf and summary RAMs have one write port each, so they sit on flops or
-1R1W macros and raise their own ``o_busy`` only during a clear. The pending
-buffer drains one entry in every cycle ``c`` with no probe in ``c`` or
-``c-2``. Filling it therefore needs a run of frees that evict queue entries
-(inserts below the last entry of a full queue) while frees of the same or a
-lower order probe the map in nearly every cycle. For example, order-0 frees
-of even pages in descending order, one per cycle, with every odd buddy live
-and a full queue, add one entry per cycle and raise ``o_busy`` after four
-cycles. The top order is never probed, and the initializer sends no probes,
-so their inserts wait at most a cycle or two.
+1R1W macros and raise their own ``o_busy`` only during a clear. Below the top
+order the pending buffer drains one entry in every cycle ``c`` with no update
+in ``c`` and no probe in ``c`` or ``c-2``. It fills only when frees evict
+queue entries (inserts below the last entry of a full queue) while frees of
+the same or a lower order probe the map in nearly every cycle. For example,
+order-0 frees of even pages in descending order, one per cycle, with every
+odd buddy live and a full queue, add one entry per cycle and raise ``o_busy``
+after the fourth eviction.
+
+The top order is never probed, and there an entry may also start in the
+cycle of an update, so a run of merges to the top drains one entry per cycle
+and does not raise ``o_busy``. The initializer sends one insert every two
+cycles and no probes, so each of its inserts can start its read-modify-write
+in the cycle after it.
 
 Assertions
 ^^^^^^^^^^
@@ -372,6 +392,8 @@ count plus the blocks outside the queue, that every queue entry is free, that
 the queue is sorted and below every staged and pending block, that no block
 is both queued and staged, that no pending operation touches the staged word,
 and that a probed block is never both set in the bitmap and queued or staged.
+The bitmap itself is only seen through probe reads, so a block found there
+is also checked to lie above the last queue entry.
 
 Refill walker and summary levels
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -643,6 +665,90 @@ After reset the initializer clears every RAM, then walks the pool in address
 order and emits, one every two cycles, every maximal aligned block that
 avoids the reserved ranges. It starts watching ``i_busy`` four cycles after
 the clear pulse, so every map and the order table must raise ``o_busy``
-within four cycles of ``i_clear``. Each emitted block is inserted into its map through the X3
-update port and counted by the issue unit. When every map and the order table
-are idle, acceptance is enabled.
+within four cycles of ``i_clear``. Each emitted block is inserted into its
+map through the X3 update port and counted by the issue unit. When every map
+and the order table are idle, ``o_done`` rises, and with it the front end's
+acceptance enable.
+
+The ranges are latched whenever the walk is not running. We clip each one to
+the pool first: a range with a count of zero or a base at or beyond
+NUM_PAGES becomes the empty range at NUM_PAGES, and an end past the pool
+(the 33-bit sum of base and count) is cut to NUM_PAGES. A walk step then
+compares the current page with every range. If some range covers the page,
+the walk jumps to that range's end. Otherwise the block is the largest order
+to which the page is aligned and that no range starting ahead of the page
+reaches into. Overlapping ranges cost one extra jump each, and a range that
+covers the whole pool ends the walk at once with an empty pool. For example,
+with ranges (64, 40) and (100, 50) the walk jumps from page 64 to 104 and
+then to 150, where it emits page 150 at order 1.
+
+A re-initialization starts with ``i_start``, which the register block raises
+in the access cycle of the CTRL.REINIT write. ``o_done`` falls at the end of
+that cycle, so ``o_req_ready`` is low from the next cycle. Requests accepted
+up to then still run. The initializer waits until ``i_idle`` has been high
+for five cycles in a row, because the idle flags are registered and one
+acceptance in the cycle of the write shows up a cycle later. It then clears
+and walks as after reset. An ``i_start`` in the middle of a walk drops the
+block it holds and starts over the same way.
+
+Register block (``tkv_regs``, ``tkv_watermark``, ``tkv_err_log``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB slave decodes ``i_paddr`` in the setup cycle and registers
+``o_pready``, ``o_pslverr`` and ``o_prdata`` there, so the bus sees only
+flops. A write is registered in the same cycle with its data and strobes and
+takes effect at the end of the access cycle, which is the edge at which the
+master completes the transfer. The address space is split into groups of 16
+words on ``i_paddr[11:6]``: control and error log, reserved ranges, and then
+the free counts, thresholds and available counts of every order. Within a
+group the word index selects the register, and indices beyond NUM_RSV or
+MAX_ORDER decode as unmapped.
+
+The available count of every order comes from ``tkv_watermark``, a suffix
+scan over the issue unit's free counts. Level ``L`` adds the value of order
+``m + 2^(L-1)``, shifted left by ``2^(L-1)``, to the value of order ``m``,
+so after ``ceil(log2(MAX_ORDER))`` levels order ``m`` holds
+``count[m] + 2*count[m+1] + 4*count[m+2] + ...`` up to the top order. Each
+level is one adder per order followed by a register. The sums are
+``log2(NUM_PAGES)+1`` bits wide (21 at the default size), which is exact
+because the free pages never exceed the pool. With one register per level,
+AVAIL_m lags FREE_m by exactly ``ceil(log2(MAX_ORDER))`` cycles: 2 at
+MAX_ORDER 4, 3 at 5 to 8, and 4 at 9 and 10. Every value seen in AVAIL_m is
+that of one earlier cycle's counts, never a mix of two. WMARK_STATUS compares the scan's output registers with
+the thresholds without a further register, and the LOW_WATER event is the OR
+of its bits.
+
+``tkv_err_log`` is a ring of eight records that takes up to two records per
+cycle. The check error from the coalescing engine's X3 stage goes in ahead
+of the decode error from the front end. A pop written in the same cycle
+frees its place first, so a full log that is popped in the cycle a record
+arrives keeps that record. Records that find no place are dropped and
+counted, saturating at 255, and a drop in the cycle in which ERR_DROPPED is
+cleared still counts as one. The storage is not reset, and the head reads as
+zero while the log is empty.
+
+IRQ_STATUS sets a bit in every cycle that has its event, and a W1C write
+clears only the bits with no event in that cycle. ``o_irq`` is a register
+loaded with the OR over the bits set in both IRQ_STATUS and IRQ_ENABLE, so
+it follows them by one cycle. The INIT_DONE event is the rising edge of the initializer's
+``o_done``, after reset and after every REINIT.
+
+CTRL.REINIT reads 1 from the write until ``o_done`` rises again, so it
+reads the same as STATUS.INIT_BUSY after a REINIT. A write of 1 while it
+reads 1 is ignored. A REINIT written during the initialization that follows
+a reset is taken and restarts it. A write to a single-bit control (CTRL,
+IRQ_STATUS, IRQ_ENABLE, ERR_DROPPED, ERR_POP) acts only when ``i_pstrb``
+bit 0 is set, because all of their bits live in byte 0.
+
+Software sees the map through ``sw/include/tkv_regs.h``, which holds every
+address, field position and mask and the constant reset values. It is written
+by hand from the register table in the interface specification.
+
+The unit testbench in ``dv/unit/regs`` runs the register block alone against
+the register table at three builds (``make unit-regs``). It reads every word
+of the address space, writes every RO and unmapped word, checks random strobes
+on the RSV, WMARK and IRQ_ENABLE registers and byte 0 on the single-bit
+controls, the lag and value of AVAIL_m against a sum written from the table,
+threshold compares at 0, at the value and either side of it and above
+``NUM_PAGES >> m``, the order, drops and saturation of the error log, and the
+interrupt and REINIT sequencing.
