@@ -1,6 +1,4 @@
 // Simulation sources: behavioral models of the ASAP7 macros, then the design
 models/fakeregfile_64x64.sv
 models/fakeregfile_128x64.sv
-models/fakeram7_128x64.sv
-models/fakeram_256x64.sv
 -F tkv_rtl.f

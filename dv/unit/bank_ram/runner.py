@@ -12,8 +12,6 @@ from unit_runner import ROOT, report, run_unit  # noqa: E402
 # Only the modules under test, so that this test does not depend on other units
 SOURCES = [
     "tkv_pkg.sv",
-    "models/fakeram7_128x64.sv",
-    "models/fakeram_256x64.sv",
     "models/fakeregfile_64x64.sv",
     "models/fakeregfile_128x64.sv",
     "tkv_ram.sv",

@@ -880,8 +880,6 @@ BUILDS = {
 }
 SOURCES = [
     "rtl/tkv_pkg.sv",
-    "rtl/models/fakeram7_128x64.sv",
-    "rtl/models/fakeram_256x64.sv",
     "rtl/models/fakeregfile_64x64.sv",
     "rtl/models/fakeregfile_128x64.sv",
     "rtl/tkv_ram.sv",

@@ -11,8 +11,6 @@ from unit_runner import ROOT, report, run_unit  # noqa: E402
 
 SOURCES = [
     "tkv_pkg.sv",
-    "models/fakeram7_128x64.sv",
-    "models/fakeram_256x64.sv",
     "models/fakeregfile_64x64.sv",
     "models/fakeregfile_128x64.sv",
     "tkv_ram.sv",
