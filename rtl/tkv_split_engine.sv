@@ -69,13 +69,11 @@ module tkv_split_engine
   logic         [    MAX_ORDER-1:0]              x1_order_hot;
   logic                                          x1_go;
   count_t       [    PART_BITS-1:0]              take_rel;
-  logic         [     SEGMENTS-1:0]              src_hot;
   short_block_t                                  high_block;
   short_block_t [      CAPTURE-1:0]              capture;
   count_t       [     SEGMENTS-1:1]              seg_start;
-  short_block_t                                  last_block;
+  short_block_t                                  last_source;
   parts_t                                        used_less;
-  short_block_t                                  last_part;
   short_block_t                                  last_page;
 
   // X1 entry layout
@@ -130,18 +128,15 @@ module tkv_split_engine
   // Takes and source position relative to k
   always_comb begin
     take_rel   = '0;
-    src_hot    = '0;
     high_block = '0;
     for (int k = 0; k < MAX_ORDER; k++) begin
       for (int d = 0; d < PART_BITS; d++) begin
         if (k + d < MAX_ORDER) begin
           take_rel[d] = take_rel[d] | (x1_order_hot[k] ? x1_plan_r.take[k+d] : '0);
-          src_hot[d]  = src_hot[d] | (x1_order_hot[k] && (x1_plan_r.src_order == order_t'(k + d)));
         end
       end
       for (int j = k + PART_BITS; j < MAX_ORDER; j++) begin
         if (x1_order_hot[k] && (x1_plan_r.src_order == order_t'(j))) begin
-          src_hot[PART_BITS] = 1'b1;
           high_block = high_block | (short_block_t'(i_queue_block[j][0]) << (j - k));
         end
       end
@@ -175,23 +170,22 @@ module tkv_split_engine
   // The last allocated part is page W = B*2^src + (used-1)*2^k. Every order j
   // from k to src-1 where bit j of W is clear gets the buddy of W's ancestor,
   // block (W >> j) | 1, which is the binary decomposition of the unused parts.
+  // B*2^src is taken from the queue entry in one AND-OR, with the select made
+  // from the plan registers, because the tail still has to enter the queues
+  // in this cycle.
   always_comb begin
-    last_block = '0;
-    for (int d = 0; d < PART_BITS; d++) begin
-      for (int e = 0; e < seg_depth(d); e++) begin
-        if (src_hot[d] && (take_rel[d] == count_t'(e + 1))) begin
-          last_block = last_block | capture[seg_base(d)+e];
+    last_source = '0;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      for (int e = 0; e < TKV_QUEUE_DEPTH; e++) begin
+        if ((x1_plan_r.src_order == order_t'(j)) && (x1_plan_r.take[j] == count_t'(e + 1))) begin
+          last_source = last_source | (short_block_t'(i_queue_block[j][e]) << j);
         end
       end
-    end
-    if (src_hot[PART_BITS]) begin
-      last_block = last_block | high_block;
     end
   end
 
   assign used_less = x1_plan_r.src_used - parts_t'(1);
-  assign last_part = last_block | short_block_t'(used_less);
-  assign last_page = last_part << x1_plan_r.order;
+  assign last_page = last_source | (short_block_t'(used_less) << x1_plan_r.order);
 
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_tail
     assign o_tail_valid[j] = x1_go && (x1_plan_r.order <= order_t'(j)) &&

@@ -185,13 +185,17 @@ def fitting_counts(rng: random.Random, order: int, count: int) -> list[int]:
 
 
 class Request:
-    def __init__(self, rng: random.Random, index: int):
-        self.op = OP_ALLOC if rng.random() < 0.3 else OP_BATCH
-        self.order = rng.randrange(MAX_ORDER)
-        self.count = 1 if self.op == OP_ALLOC else rng.randint(1, BATCH_MAX)
+    def __init__(self, rng: random.Random, index: int, layout: tuple | None = None):
+        if layout is None:
+            self.op = OP_ALLOC if rng.random() < 0.3 else OP_BATCH
+            self.order = rng.randrange(MAX_ORDER)
+            self.count = 1 if self.op == OP_ALLOC else rng.randint(1, BATCH_MAX)
+            self.counts = fitting_counts(rng, self.order, self.count)
+        else:
+            self.order, self.count, self.counts = layout
+            self.op = OP_ALLOC if self.count == 1 else OP_BATCH
         self.stream = index % 8
         self.slot = rng.randrange(4)
-        self.counts = fitting_counts(rng, self.order, self.count)
         self.queues = random_queues(rng, self.counts)
         self.plan = plan_model(self.order, self.count, self.counts)
         self.split: Split | None = None
@@ -279,6 +283,72 @@ async def engine_stream(dut):
     dut._log.info("%d responses checked, %d NO_SPACE, %d with a split", done, no_space, splits)
     assert no_space > 0
     assert splits > done // 4
+
+
+def source_layouts(rng: random.Random):
+    """Batches whose last block comes from every source order and queue index.
+
+    Orders k+1 to j-1 are left empty, so the plan takes ceil(N / 2^(j-k))
+    blocks at j, after up to 15 blocks at k, and the last popped block sits at
+    every index that order j can give.
+    """
+    for order in range(MAX_ORDER):
+        for source in range(order, MAX_ORDER):
+            distance = source - order
+            for count in range(1, BATCH_MAX + 1):
+                own = rng.choice([0, 0, rng.randrange(count)]) if distance else 0
+                counts = [0] * MAX_ORDER
+                counts[order] = own
+                need = count - own
+                counts[source] += (need + (1 << distance) - 1) >> distance
+                counts[source] = min(counts[source] + rng.choice([0, 0, 3]), NUM_PAGES >> source)
+                for higher in range(source + 1, MAX_ORDER):
+                    if rng.random() < 0.3:
+                        counts[higher] = rng.randint(1, 4)
+                yield order, count, counts
+
+
+async def run_requests(dut, requests: list[Request | None]) -> int:
+    """Fire the requests back to back and check X1 and X2 of each against the models."""
+    x1: Request | None = None
+    x2: Request | None = None
+    done = 0
+    for request in requests + [None, None]:
+        await FallingEdge(dut.i_clk)
+        dut.i_fire.value = int(request is not None)
+        if request is not None:
+            dut.i_op_code.value = request.op
+            dut.i_stream.value = request.stream
+            dut.i_slot.value = request.slot
+            drive_counts(dut, request.order, request.count, request.counts)
+        if x1 is not None:
+            dut.i_queue_block.value = pack([b for q in x1.queues for b in q], PAGE_W)
+        await Timer(1, unit="ps")
+        check_x1(dut, x1)
+        check_x2(dut, x2)
+        done += int(x2 is not None)
+        x2, x1 = x1, request
+    return done
+
+
+@cocotb.test()
+async def engine_sources(dut):
+    """Last popped block at every source order and queue index, back to back."""
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    await reset(dut)
+    rng = random.Random(SEED + 3)
+    requests = [Request(rng, index, layout) for index, layout in enumerate(source_layouts(rng))]
+    seen = set()
+    for request in requests:
+        assert request.plan.fits
+        index = request.plan.take[request.plan.src_order] - 1
+        seen.add((request.plan.src_order - request.order, index))
+    done = await run_requests(dut, requests)
+    assert done == len(requests)
+    # Every distance d can end on each of its first 16 >> d indices, and d >= 4 on index 0
+    expected = {(d, i) for d in range(MAX_ORDER) for i in range(max(BATCH_MAX >> d, 1))}
+    assert seen == expected, sorted(expected - seen)
+    dut._log.info("%d batches checked over %d source positions", done, len(seen))
 
 
 @cocotb.test()
