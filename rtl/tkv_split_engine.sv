@@ -42,6 +42,7 @@ module tkv_split_engine
   localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
   localparam int unsigned SEGMENTS = PART_BITS + 1;
   localparam int unsigned CAPTURE = 2 * TKV_BATCH_MAX - 1;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(TKV_QUEUE_DEPTH);
 
   function automatic int unsigned seg_base(int unsigned d);
     return 2 * TKV_BATCH_MAX - ((2 * TKV_BATCH_MAX) >> d);
@@ -72,6 +73,7 @@ module tkv_split_engine
   short_block_t                                  high_block;
   short_block_t [      CAPTURE-1:0]              capture;
   count_t       [     SEGMENTS-1:1]              seg_start;
+  short_block_t [    MAX_ORDER-1:0]              last_pick;
   short_block_t                                  last_source;
   parts_t                                        used_less;
   short_block_t                                  last_page;
@@ -170,16 +172,21 @@ module tkv_split_engine
   // The last allocated part is page W = B*2^src + (used-1)*2^k. Every order j
   // from k to src-1 where bit j of W is clear gets the buddy of W's ancestor,
   // block (W >> j) | 1, which is the binary decomposition of the unused parts.
-  // B*2^src is taken from the queue entry in one AND-OR, with the select made
-  // from the plan registers, because the tail still has to enter the queues
-  // in this cycle.
+  //
+  // B*2^src is read straight from the queues, because the tail still has to
+  // enter them in this cycle. Every order picks its last popped entry with its
+  // own take as a binary mux select, then src_order picks one order. The
+  // entries are rotated by one so that a take of 1 to 16 needs no decrement.
   always_comb begin
     last_source = '0;
     for (int j = 0; j < MAX_ORDER; j++) begin
+      block_t [TKV_QUEUE_DEPTH-1:0] rotated;
       for (int e = 0; e < TKV_QUEUE_DEPTH; e++) begin
-        if ((x1_plan_r.src_order == order_t'(j)) && (x1_plan_r.take[j] == count_t'(e + 1))) begin
-          last_source = last_source | (short_block_t'(i_queue_block[j][e]) << j);
-        end
+        rotated[e] = i_queue_block[j][(e+TKV_QUEUE_DEPTH-1)%TKV_QUEUE_DEPTH];
+      end
+      last_pick[j] = short_block_t'(rotated[x1_plan_r.take[j][QUEUE_INDEX_W-1:0]]) << j;
+      if (x1_plan_r.src_order == order_t'(j)) begin
+        last_source = last_source | last_pick[j];
       end
     end
   end
