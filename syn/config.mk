@@ -27,8 +27,10 @@ export SYNTH_HDL_FRONTEND = slang
 # it ran for over 15 minutes without finishing.
 export SYNTH_ARGS = -noabc -noshare
 
-# RAM macros, read as black boxes from their Liberty views
-TKV_MACROS = fakeregfile_64x64 fakeram7_128x64 fakeram_256x64
+# RAM macros, read as black boxes from their Liberty views. The RAM wrapper
+# maps every array that one write port updates to these register files at
+# both sizes.
+TKV_MACROS = fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
