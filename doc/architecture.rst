@@ -456,6 +456,13 @@ response leave X2 through a short path. The mark buffer's check against the
 mark of its own cycle and the slot write both sit behind it in the same
 cycle.
 
+The split tail cannot wait for X2, because it enters the queues in the same
+cycle as the pops. Its last popped block is therefore read straight from the
+queue registers. Every order picks its last popped entry with its own take as
+a binary mux select, and ``src_order`` then picks one order, so the tail
+leaves X1 about 0.7 ns after the clock at the slow corner (unit run of
+``make synth-unit-tkv_split_engine``).
+
 For example, a batch of 5 at order 0 with one free block at order 0 (page 7)
 and the rest at order 2 (block 3) takes 1 block at order 0 and 1 at order 2.
 The segment starts are 0, 1, 1, 5 and 5, so entry 0 is page 7 and entries 1

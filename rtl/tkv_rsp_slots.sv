@@ -154,9 +154,17 @@ module tkv_rsp_slots
   assign o_rsp_status = status_r[head_r];
   assign o_rsp_count  = count_r[head_r];
 
-  // Pages at and beyond the count read as zero
-  for (genvar e = 0; e < TKV_BATCH_MAX; e++) begin : g_page
-    assign o_rsp_page[e] = (count_t'(e) < count_r[head_r]) ? page_r[head_r][e] : '0;
+  // Pages at and beyond the count read as zero. The mask is folded into the
+  // head select, so each page bit costs one AND-OR over the slots.
+  always_comb begin
+    o_rsp_page = '0;
+    for (int e = 0; e < TKV_BATCH_MAX; e++) begin
+      for (int j = 0; j < RSP_SLOTS; j++) begin
+        if ((head_r == INDEX_W'(j)) && (count_t'(e) < count_r[j])) begin
+          o_rsp_page[e] = o_rsp_page[e] | page_r[j][e];
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
