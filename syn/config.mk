@@ -23,9 +23,7 @@ export SDC_FILE = $(TKV_ROOT)/syn/constraints.sdc
 # The slang front end already defines SYNTHESIS, which drops the assertion blocks
 export SYNTH_HDL_FRONTEND = slang
 
-# We skip the SAT-based resource sharing pass, because on the 2^14-page build
-# it ran for over 15 minutes without finishing.
-export SYNTH_ARGS = -noabc -noshare
+export SYNTH_ARGS = -noabc
 
 # RAM macros, read as black boxes from their Liberty views. The RAM wrapper
 # maps every array that one write port updates to these register files at
