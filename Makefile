@@ -76,7 +76,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 
 # The same synthesis with every module kept, for the cells of each unit
-HIER_FLOW = $(SYNTH_FLOW) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1
+HIER_FLOW = $(SYNTH_FLOW) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
 $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
