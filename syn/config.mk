@@ -28,7 +28,7 @@ export SYNTH_ARGS = -noabc
 # ABC maps with its area script. The speed script ran for more than 28 minutes
 # on the 180,453 gates of the 2^14-page build without finishing, and the area
 # script maps them in about 9 minutes.
-export ABC_AREA ?= 1
+export ABC_AREA = 1
 
 # RAM macros, read as black boxes from their Liberty views. The RAM wrapper
 # maps every array that one write port updates to these register files at
