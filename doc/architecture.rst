@@ -578,7 +578,7 @@ cycle as the pops. Its last popped block is therefore read straight from the
 queue registers. Every order picks its last popped entry with its own take as
 a binary mux select, and ``src_order`` then picks one order, so the tail
 leaves X1 about 0.7 ns after the clock at the slow corner (unit run of
-``make synth-unit-tkv_split_engine``).
+``make synth-unit-tkv_split_engine ABC_AREA=0``).
 
 For example, a batch of 5 at order 0 with one free block at order 0 (page 7)
 and the rest at order 2 (block 3) takes 1 block at order 0 and 1 at order 2.
