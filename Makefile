@@ -87,7 +87,7 @@ $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 # free map runs at its order-0 size of the pnr build, and the walker at the
 # deepest summary of the full size.
 SYNTH_UNITS := tkv_issue tkv_split_engine tkv_free_queue tkv_free_map tkv_coalesce \
-  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots
+  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots tkv_regs
 UNIT_PARAMS_tkv_issue := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_split_engine := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_free_queue :=
@@ -98,6 +98,7 @@ UNIT_PARAMS_tkv_order_table := NUM_PAGES 16384 MAX_ORDER 10
 UNIT_PARAMS_tkv_mark_buffer := NUM_PAGES 16384 MAX_ORDER 10
 UNIT_PARAMS_tkv_refill_walker := LEVELS 3 ADDR_W 14
 UNIT_PARAMS_tkv_rsp_slots := TAG_W 8 RSP_SLOTS 2 WRITERS 3
+UNIT_PARAMS_tkv_regs := NUM_PAGES 1048576 MAX_ORDER 10 NUM_STREAMS 8
 UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=unit_$* \
   DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)" NUM_CORES=1
