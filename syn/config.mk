@@ -23,12 +23,17 @@ export SDC_FILE = $(TKV_ROOT)/syn/constraints.sdc
 # The slang front end already defines SYNTHESIS, which drops the assertion blocks
 export SYNTH_HDL_FRONTEND = slang
 
-# We skip the SAT-based resource sharing pass, because on the 2^14-page build
-# it ran for over 15 minutes without finishing.
-export SYNTH_ARGS = -noabc -noshare
+export SYNTH_ARGS = -noabc
 
-# RAM macros, read as black boxes from their Liberty views
-TKV_MACROS = fakeregfile_64x64 fakeram7_128x64 fakeram_256x64
+# ABC maps with its area script. The speed script ran for more than 28 minutes
+# on the 180,453 gates of the 2^14-page build without finishing, and the area
+# script maps them in about 9 minutes.
+export ABC_AREA = 1
+
+# RAM macros, read as black boxes from their Liberty views. The RAM wrapper
+# maps every array that one write port updates to these register files at
+# both sizes.
+TKV_MACROS = fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TKV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
