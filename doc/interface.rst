@@ -91,10 +91,11 @@ RSP_SLOTS requests outstanding. Other streams go on without delay.
 
 The block can hold a valid request at the port, with ``o_req_ready`` low,
 whenever accepting it would make it wait inside the engine. This happens to an
-ALLOC or BATCH whose blocks are not yet in the free map's queues, to a request
-behind a chain of FREEs whose merges are still unresolved, and to any request
-while internal buffers are full. A held request is not timed, because latency
-starts at acceptance.
+ALLOC or BATCH whose blocks are not yet in the free map's queues, to a FREE
+that could take a queued block away from an allocation that holds the turn
+(see below), to a request behind a chain of FREEs whose merges are still
+unresolved, and to any request while internal buffers are full. A held
+request is not timed, because latency starts at acceptance.
 
 Holding is fair. Between the first cycle in which a stream presents an ALLOC
 or BATCH and the cycle that accepts it, at most NUM_STREAMS - 1 ALLOC or BATCH
@@ -103,9 +104,14 @@ starved by smaller allocations that keep emptying the queues. Cycles in which
 the waiting stream's oldest response is valid and not taken do not count,
 because other streams must not wait for a stream that holds back its own
 responses. The count starts again once that response is taken. FREEs of other
-streams can still be accepted in that time. Arbitration never holds back a
-lone stream. With one stream requesting, its requests can be accepted in
-consecutive cycles until it has RSP_SLOTS requests outstanding.
+streams can still be accepted in that time.
+
+The ready of a stream is registered, so it is decided before the stream's next
+request is seen. With one stream requesting, that stream keeps its ready after
+an acceptance only when any next request could go ahead, that is when every
+order's queue can still give a full batch or holds every free block of its
+order. Otherwise its next request is accepted one cycle later. In either case
+a lone stream is never held for another stream.
 
 Latency is counted in cycles from the rising edge that accepts a request to
 the first rising edge at which its response is valid. Response backpressure
