@@ -64,6 +64,14 @@ KNOWN_MISSES = list(
         ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.84 cycles per request)"),
         ("test_lone_stream_back_to_back", "small", "cycles per request", ONE_STREAM + " (2.98 cycles per request)"),
         ("test_batch_heavy_throughput", "chain", "free latency", MIXED_LOAD + " (23 cycles)"),
+        (
+            "test_lone_stream_back_to_back",
+            ANY,
+            "responses",
+            "the test expects back-to-back acceptance in pools where the specification keeps a lone stream's ready"
+            " only when every queue can give a full batch",
+            "requests of an idle stream were accepted",
+        ),
     )
 )
 
