@@ -42,49 +42,80 @@ counting from the cycle in which the issue unit fires it (IS).
 ========  ==============================  ========================================
 Stage     Allocation and batch            Free
 ========  ==============================  ========================================
-IS        Plan from the exact counts,     Wait decision against older frees
-          wait decision, count update
+IS        Plan from the counts that       Fires unless a unit it touches is busy
+          every older operation leaves,
+          wait decision
 X1        Queue pops and split tails in   Order-table check, buddy probes at every
-          every map of the plan           order from the free's order to
-                                          MAX_ORDER-2
+          every map of the plan, count    order from the free's order to
+          change                          MAX_ORDER-2
 X2        Pages assembled, marks handed   Check status and probe results return,
-          to the order table, response    merge depth computed
-          written to the slot
+          to the order table, response    probe results patched with the older
+          written to the slot             free's X3 updates, merge depth computed
 X3        --                              Buddy removes and merged insert, count
                                           change, response written to the slot
 ========  ==============================  ========================================
 
 An allocation accepted in cycle ``a`` fires in ``a+1`` at the earliest and its
-response is valid at the port in ``a+4``. A free is answered in ``a+5``.
+response is valid at the port in ``a+4``. A free is answered in ``a+5``. An
+allocation right behind a free at or below the orders it reads fires three
+cycles after the free, while the free is in X3, and is answered two cycles
+later than in an idle engine.
 
 Ordering rules
 ~~~~~~~~~~~~~~
 
 A free map can see in one cycle at most one X1 micro-op (a pop with its
 optional tail insert, or one probe) and one X3 update. The X3 update is older
-and is applied first. The issue unit guarantees the following, so the maps
-and the order table need no global knowledge.
+and is applied first. A probe presented in cycle ``c`` answers in ``c+1``
+whether the block is free after every micro-op presented up to and including
+cycle ``c``. The issue unit guarantees the following, so the maps and the order
+table need no global knowledge.
 
-1. An allocation fires only when no free in X1, X2 or X3 has an order at or
-   below ``read_top``, the highest order that the allocation's plan reads. Its
-   pops and tails then touch only orders that no free in flight will change.
-2. A free fires only when no free in X1 or X2 shares a probed word with it.
-   The words probed at order ``m`` are ``page >> (m+6)``, so two frees of
-   orders ``fa`` and ``fb`` share a word exactly when ``max(fa, fb)`` is at
-   most MAX_ORDER-2 and their pages agree above bit ``MAX_ORDER+4``. The
-   younger free's probes then come after the older free's updates.
+1. An allocation fires only when no free in X1 or X2 has an order at or
+   below ``read_top``, the highest order that the allocation's plan reads.
+   A free in X3 does not hold it. The free's depth is known by then, and the
+   issue unit plans from the counts and capacities that the free leaves
+   behind. The free's updates reach the maps in that same cycle, one cycle
+   before the allocation's pops.
+2. Frees fire back to back. A free in X2 whose probes were presented one
+   cycle after an older free's probes can miss only that free's X3 updates,
+   which reach the maps in the younger free's X2. The coalescing engine
+   applies them to its probe answers: a buddy that the older free inserts
+   counts as free, and one that it removes as not free. A free two or more
+   cycles behind presents its probes in or after the older free's X3 and
+   needs no patch.
 3. An allocation fires only when every map it pops from will hold enough
    queue entries in X1. The issue unit takes the registered queue count,
-   subtracts the pops of the allocation in X1 and adds its tail inserts.
-4. Nothing fires while a map or the order table raises ``o_busy``. A unit
-   that keeps ``o_busy`` low absorbs every micro-op of the following four
-   cycles.
+   subtracts the pops of the allocation in X1, adds its tail inserts, and
+   counts a buddy removed in X3 as gone from the queue.
+4. A busy map or order table holds only the operations that touch it. An
+   allocation touches the order table and the maps from its order to
+   ``read_top``, a plan that does not fit touches nothing, and a free touches
+   the order table and every map from its order up. A unit that keeps
+   ``o_busy`` low absorbs every micro-op of the following four cycles.
+
+Here is rule 2 at work. Pages 1 and 3 are free at order 0, pages 0 and 2 are
+live at order 0 and the order-2 block at page 4 is live. Free A of page 0
+merges with page 1 and stops at order 1, because its order-1 buddy (pages 2
+and 3) is not free. It removes page 1 at order 0 and inserts block 0 at
+order 1 in its X3. Free B of page 2 probes page 3 at order 0, block 0 at
+order 1 and block 1 at order 2.
+
+- Back to back, B probes in A's X2, so map 1 answers that block 0 is not
+  free. In B's X2, A's insert of block 0 at order 1 matches B's order-1
+  probe and the engine patches the answer to free. B removes page 3 and
+  block 0 at order 1 and inserts block 0 at order 2, which is pages 0 to 3,
+  as a free of page 0 and then of page 2 must leave.
+- One cycle apart, B probes in A's X3, so the map already answers free for
+  block 0 at order 1, and there is nothing to patch.
 
 A check arriving at the order table in the same cycle as a mark is younger
 than the mark, because the mark comes from the X2 stage of an older
 allocation. A free's probe in X1 sees every pop and tail of an allocation that
 fired one cycle earlier, because those were applied at the end of that
-allocation's X1.
+allocation's X1. An allocation in X1 and a free in X3 never share an order,
+because the allocation fired while the free was in X2 only if the free's
+order is above ``read_top``.
 
 Allocation plan
 ---------------
@@ -472,45 +503,107 @@ Coalescing engine (``tkv_coalesce``)
 
 ``tkv_coalesce`` takes a fired free into X1 and sends the check and the buddy
 probes, ``((page >> m) ^ 1)`` at every order ``m`` from the free's order to
-MAX_ORDER-2. In X2 the merge depth ``d`` is the first order whose buddy is
-not free, or MAX_ORDER-1. In X3 a passed check removes the buddy at every
-order from the free's order to ``d-1``, inserts ``page >> d`` at order ``d``,
-reports the count change and writes ``ST_OK``. A failed check changes nothing
-and writes its status and an error record.
+MAX_ORDER-2. In X2 the probe answers are patched with the X3 updates of the
+free one stage ahead (rule 2), and the merge depth ``d`` is the first order
+whose buddy is not free, or MAX_ORDER-1. In X3 a passed check removes the
+buddy at every order from the free's order to ``d-1``, inserts ``page >> d`` at
+order ``d``, reports the count change and writes ``ST_OK``. The count change
+(``merge_t``) carries the removed and inserted orders as masks, so the issue
+unit does not decode them. A failed check changes nothing and writes its
+status and an error record.
 
 Issue unit (``tkv_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The issue unit holds the exact free count of every order and the capacity of
-every order in its own blocks, saturated at 16. It pops the issue queue,
-applies the wait rules and fires one operation per cycle. A fired plan
-changes the counts in IS, a coalesced free in its X3, and the initializer
-with every block it emits.
+every order in its own blocks, saturated at 16. It plans the operation at the
+head of the issue queue, applies the wait rules and fires one operation per
+cycle. An allocation fires only when its plan reads the counts that every
+older operation leaves behind, so we fold two changes into the planner's
+inputs that the count registers do not hold yet:
 
-The capacities are computed from the registered counts, so they lag the
-counts by one cycle. An allocation waits one cycle when the count change of
-the cycle before could have moved the capacity of an order that it reads. A
-second copy saturated at 32 shows when an allocation in X1 cannot have pulled
-a capacity below 16, so most allocations never see this wait. A stale
-capacity can only cost a cycle, never a wrong plan, and an assertion checks
-every fired plan against the exact capacity.
+- the allocation in X1, whose count change is applied from its X1 registers
+  one cycle after it fired, so the plan of this cycle never feeds a count
+  register;
+- the free in X3, whose count change and capacity increase come from the
+  coalescing engine in the same cycle.
+
+These two never touch the same order. The planner reads counts saturated at
+17, which is all it needs to tell a batch of 16 apart. We keep a registered
+copy of every count saturated at 49. Corrected by an allocation, which takes
+at most 16 blocks per order, the copy is still exact up to 33, which the
+capacity update needs. For an order that the allocation in X1 leaves alone,
+the planner's input is one of three registered levels (count-1, count, count+1,
+each saturated at 17), chosen by the merge masks, so no adder sits in front of
+the planner there.
+
+``cap_r`` holds the capacity of the counts after every change up to the cycle
+before, except the allocation in X1. The planner adds the X3 merge, which
+raises the capacity of every order up to the freed one by ``2^(order-m)`` and
+of the orders above it, up to the depth, by one. An allocation waits one cycle
+when the allocation in X1 could have moved the capacity of an order that it
+reads. A second copy saturated at 32 shows when an allocation in X1 cannot
+have pulled a capacity below 16, so most allocations never see this wait. A
+stale capacity can only cost a cycle, never a wrong plan. Assertions check
+every fired plan's counts and capacities against values computed from the
+exact counts.
+
+For the front end's port hold the issue unit exports ``o_room``, the queue
+entries of every order after the allocation in X1 and the buddies removed in
+X3, and ``o_stocked``, set where the queue holds every free block of the
+order. ``i_clear`` comes from the initializer after the engine has drained on
+``CTRL.REINIT`` and zeroes the counts, capacities and stage valids, so the
+new pool is counted from zero.
 
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The front end grants one stream per cycle in round-robin order with a
-registered ready. A stream is eligible when it has a free response slot and
-the issue queue has room, both counted with the request accepted in the
-current cycle, and it was not accepted in the current cycle. Requests with a
-decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``, ``ST_MISALIGNED``) are
-answered from the front end and never enter the engine. Each stream keeps
-RSP_SLOTS slots as a ring, so its responses leave in acceptance order. The
-room in the issue queue is counted without the pop of the current cycle, to
-keep the issue unit's fire decision off the ready path, which costs at most a
-cycle when the queue is nearly full. A slot write zeroes the pages at and
-beyond the response count. A single stream is accepted at most every other
-cycle, because its valid in the cycle of an acceptance may still belong to
-the request just taken.
+registered ready. A stream is eligible when its request would not have to
+wait inside the engine, when it has a free response slot and when the issue
+queue has room, all counted with the request accepted in the current cycle.
+Requests with a decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``,
+``ST_MISALIGNED``) are answered from the front end and never enter the
+engine. Each stream keeps RSP_SLOTS slots as a ring, so its responses leave
+in acceptance order. The room in the issue queue is counted without the pop of
+the current cycle, to keep the issue unit's fire decision off the ready path,
+which costs at most a cycle when the queue is nearly full.
+
+A request is held at the port in these cases:
+
+- any request that enters the engine, while the order table or a map at or
+  above its order is busy;
+- an ALLOC or BATCH of ``N`` blocks at order ``k`` while some order ``j`` at
+  or above ``k`` has fewer spare queue entries than the request could take
+  there, ``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above, unless
+  that queue holds every free block of its order.
+
+Spare entries are the issue unit's ``o_room`` less the claims of accepted
+allocations that have not fired. Every allocation claims its worst-case need
+at every order when it is pushed into the issue queue and gives the claim back
+when it fires, so the claims are empty whenever the queue is. For example, two
+order-0 allocations in the issue queue and a queue of 3 entries at order 0
+leave one spare entry, so a third ALLOC of order 0 is granted and a BATCH of
+2 at order 0 is held until the walker refills.
+
+Holding is fair. ALLOC and BATCH requests take turns in a round-robin order
+of their own, kept by a turn pointer that moves past every stream granted an
+allocation. Only the first stream from the pointer that presents an
+allocation and has a free response slot can be granted one. If its request is
+held, every other allocation waits behind it, while FREEs of other streams
+still go. Every other stream can take its turn at most once before the pointer
+reaches a waiting stream, so at most NUM_STREAMS-1 allocations of other
+streams are accepted in front of it, which an assertion checks. A stream
+without a free slot loses its turn, so its own backpressure never stalls the
+others, and the bound does not cover the time it spends without a slot.
+
+A stream accepted in the current cycle keeps its ready for the next cycle when
+no other stream is requesting, so a lone stream is accepted back to back.
+Its next request is not known yet, so this repeated grant also requires that
+nothing is busy and that every order has a spare queue entry after the
+accepted request, which covers a single ALLOC. A BATCH presented right after
+such a repeated grant can still find too few entries and wait inside for the
+refill walker.
 
 Initializer (``tkv_init``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,8 +2,9 @@
 //
 // A fired free sends its order-table check and a buddy probe to every map from
 // its own order to MAX_ORDER-2 in X1. In X2 the merge depth is the first order
-// whose buddy is not free, a prefix AND over the probe answers. In X3 a passed
-// check removes the merged buddies, inserts the merged block, reports the count
+// whose buddy is not free, a prefix AND over the probe answers after we patch
+// them with the X3 updates of the free one stage ahead. In X3 a passed check
+// removes the merged buddies, inserts the merged block, reports the count
 // change and answers OK, and a failed check changes nothing and logs its status.
 module tkv_coalesce
   import tkv_pkg::*;
@@ -56,6 +57,9 @@ module tkv_coalesce
   free_op_t                 x2_op_r;
 
   // Merge decision in X2
+  block_t   [MAX_ORDER-1:0] x2_buddy;
+  logic     [MAX_ORDER-1:0] older_hit;
+  logic     [MAX_ORDER-1:0] probe_answer;
   logic     [MAX_ORDER-1:0] buddy_free;
   logic     [MAX_ORDER-1:0] merge_remove;
   logic     [MAX_ORDER-1:0] merge_insert;
@@ -91,6 +95,19 @@ module tkv_coalesce
     assign o_probe_block[m] = block_t'(x1_op_r.page >> m) ^ block_t'(1);
   end
 
+  // Probe answers patched with the older free's updates
+  //
+  // A probe answers for every micro-op up to its own cycle, so a free that
+  // fired one cycle earlier is the only one whose updates it can miss. Those
+  // reach the maps in our X2, and we apply them to the answers here.
+  always_comb begin
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      x2_buddy[m] = block_t'(x2_op_r.page >> m) ^ block_t'(1);
+      older_hit[m] = o_upd[m].valid && (o_upd[m].block == x2_buddy[m]);
+      probe_answer[m] = older_hit[m] ? (o_upd[m].kind == UPD_INSERT) : i_probe_free[m];
+    end
+  end
+
   // Merge depth
   //
   // Orders below the free's own order count as merged, so the run of merged
@@ -98,7 +115,7 @@ module tkv_coalesce
   always_comb begin
     logic run;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      buddy_free[m] = (order_t'(m) < x2_op_r.order) || ((m <= int'(PROBE_TOP)) && i_probe_free[m]);
+      buddy_free[m] = (order_t'(m) < x2_op_r.order) || ((m <= int'(PROBE_TOP)) && probe_answer[m]);
     end
 
     run = 1'b1;
@@ -149,9 +166,14 @@ module tkv_coalesce
     assign o_upd[m].block = block_t'(x3_op_r.page >> m) ^ block_t'(x3_remove_r[m]);
   end
 
-  assign o_merge.valid = x3_pass_r;
-  assign o_merge.order = x3_op_r.order;
-  assign o_merge.depth = x3_depth_r;
+  always_comb begin
+    o_merge          = '0;
+    o_merge.valid    = x3_pass_r;
+    o_merge.order    = x3_op_r.order;
+    o_merge.depth    = x3_depth_r;
+    o_merge.removed  = TKV_ORDERS_MAX'(x3_remove_r & {MAX_ORDER{x3_pass_r}});
+    o_merge.inserted = TKV_ORDERS_MAX'(x3_insert_r & {MAX_ORDER{x3_pass_r}});
+  end
 
   // Response and error record
   always_comb begin
@@ -211,6 +233,12 @@ module tkv_coalesce
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd_any || o_merge.valid) |-> $past(
       x2_valid_r && i_check_status == ST_OK
   ));
+
+  merge_masks_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_merge.valid |-> o_merge.inserted == (TKV_ORDERS_MAX'(1) << o_merge.depth) &&
+                        o_merge.removed == ((TKV_ORDERS_MAX'(1) << o_merge.depth) -
+                                            (TKV_ORDERS_MAX'(1) << o_merge.order)));
 
   failed_check_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,10 +1,12 @@
 // Stream front end
 //
 // One stream per cycle is granted round-robin and accepted in the next cycle
-// through a registered ready. At acceptance we decode the request, take a slot
-// in the stream's response ring, and either push the operation into the issue
-// queue or answer a decode error on the spot. The engines later fill the
-// slots, and each ring returns its responses in acceptance order.
+// through a registered ready. A request that would have to wait inside for
+// queue entries, a busy unit or a response slot is held at the port instead,
+// and once round-robin reaches a held allocation no other stream's allocation
+// is granted until it is taken. At acceptance we decode the request, take a
+// slot in the stream's response ring, and either push the operation into the
+// issue queue or answer a decode error on the spot.
 module tkv_frontend
   import tkv_pkg::*;
 #(
@@ -36,6 +38,12 @@ module tkv_frontend
 
     input logic i_accept_en,
 
+    // Engine state for the port hold
+    input qcount_t [MAX_ORDER-1:0] i_room,
+    input logic    [MAX_ORDER-1:0] i_stocked,
+    input logic    [MAX_ORDER-1:0] i_map_busy,
+    input logic                    i_table_busy,
+
     // Issue queue head
     output logic o_op_valid,
     output op_t  o_op,
@@ -60,6 +68,68 @@ module tkv_frontend
   localparam int unsigned WR_MERGE = 2;
   localparam int unsigned WRITERS = 3;
 
+  // Queue entries claimed by accepted allocations that have not fired, at
+  // most a full batch for every issue queue entry
+  localparam int unsigned CLAIM_W = $clog2(QUEUE_DEPTH * TKV_BATCH_MAX + 1);
+  localparam int unsigned LEFT_W = CLAIM_W + 2;
+  localparam int unsigned OUT_W = $clog2(RSP_SLOTS + 1);
+  localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
+
+  typedef logic [MAX_ORDER-1:0][TKV_COUNT_W-1:0] need_t;
+  typedef logic [CLAIM_W-1:0] claim_t;
+  typedef logic signed [LEFT_W-1:0] left_t;
+  typedef logic [OUT_W-1:0] out_t;
+
+  // Request fields that enter the engine, decode errors aside from free pages
+  function automatic logic enters_engine(logic [1:0] op, order_t order, count_t count);
+    if ((op_e'(op) == OP_RSVD) || (order >= order_t'(MAX_ORDER))) begin
+      return 1'b0;
+    end
+    return (op_e'(op) != OP_BATCH) || ((count != '0) && (count <= count_t'(TKV_BATCH_MAX)));
+  endfunction
+
+  // Queue entries that an allocation can take at every order. Order k+d gives
+  // at most ceil(N / 2^d) blocks, and one block from k+4 on covers any batch.
+  function automatic need_t need_of(logic [1:0] op, order_t order, count_t count);
+    need_t  need;
+    count_t blocks;
+    need = '0;
+    if (!enters_engine(op, order, count) || (op_e'(op) == OP_FREE)) begin
+      return need;
+    end
+    blocks = (op_e'(op) == OP_ALLOC) ? count_t'(1) : count;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      if (order_t'(j) >= order) begin
+        need[j] = count_t'(1);
+        for (int d = 0; d < PART_BITS; d++) begin
+          if (order_t'(j) - order == order_t'(d)) begin
+            need[j] = count_t'(({1'b0, blocks} + (TKV_COUNT_W + 1)'((1 << d) - 1)) >> d);
+          end
+        end
+      end
+    end
+    return need;
+  endfunction
+
+  // Stream order starting at the round-robin priority
+  function automatic logic [NUM_STREAMS-1:0] first_from(logic [NUM_STREAMS-1:0] request,
+                                                        logic [STREAM_IDX_W-1:0] start);
+    logic [NUM_STREAMS-1:0] first;
+    logic                   found;
+    first = '0;
+    found = 1'b0;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!found && request[s] && (s == int'(start) + i || s == int'(start) + i - NUM_STREAMS))
+        begin
+          first[s] = 1'b1;
+          found    = 1'b1;
+        end
+      end
+    end
+    return first;
+  endfunction
+
   // Grant and acceptance
   logic      [   NUM_STREAMS-1:0]              ready_r;
   logic      [   NUM_STREAMS-1:0]              ready_nxt;
@@ -67,12 +137,30 @@ module tkv_frontend
   logic                                        accept_any;
   logic      [   NUM_STREAMS-1:0]              eligible;
   logic      [   NUM_STREAMS-1:0]              grant;
-  // The grant vector is registered as the ready, so its index is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [  STREAM_IDX_W-1:0]              grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        queue_room;
   logic      [   NUM_STREAMS-1:0]              slot_free_next;
+
+  // Port hold
+  claim_t    [     MAX_ORDER-1:0]              claim_r;
+  claim_t    [     MAX_ORDER-1:0]              claim_nxt;
+  need_t                                       push_need;
+  need_t                                       pop_need;
+  left_t     [     MAX_ORDER-1:0]              room_left;
+  logic                                        spare_room;
+  logic      [   NUM_STREAMS-1:0]              stream_alloc;
+  logic      [   NUM_STREAMS-1:0]              stream_turn;
+  logic      [   NUM_STREAMS-1:0]              stream_hold;
+  logic      [   NUM_STREAMS-1:0]              slot_ok;
+  logic      [   NUM_STREAMS-1:0]              others_valid;
+  logic      [   NUM_STREAMS-1:0]              repeat_grant;
+  logic      [   NUM_STREAMS-1:0]              turn_ok;
+  logic      [   NUM_STREAMS-1:0]              first_alloc;
+  logic      [   NUM_STREAMS-1:0]              rsp_stalled;
+  logic      [  STREAM_IDX_W-1:0]              alloc_turn_r;
+  logic      [  STREAM_IDX_W-1:0]              alloc_turn_nxt;
+  out_t      [   NUM_STREAMS-1:0]              outstanding_r;
+  logic      [   NUM_STREAMS-1:0]              release_rsp;
 
   // Accepted request
   stream_t                                     acc_stream;
@@ -192,15 +280,102 @@ module tkv_frontend
 
   assign o_op_valid = !queue_empty;
 
+  // Queue claims of accepted allocations that have not fired
+  assign push_need  = push ? need_of(push_op.op, push_op.order, push_op.count) : '0;
+  assign pop_need   = i_op_pop ? need_of(o_op.op, o_op.order, o_op.count) : '0;
+
+  always_comb begin
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      claim_nxt[j] = claim_r[j] + claim_t'(push_need[j]) - claim_t'(pop_need[j]);
+      room_left[j] = left_t'({1'b0, i_room[j]}) - left_t'({1'b0, claim_r[j]}) -
+          left_t'({1'b0, push_need[j]});
+    end
+  end
+
+  assign others_valid = i_req_valid & ~accept;
+
+  // Holds of the request each stream presents
+  //
+  // An allocation goes ahead at an order when the queue holds every free
+  // block there or enough entries for it after the claims in front of it.
+  // Every request waits while a unit it touches is busy.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      need_t                 need;
+      logic                  enters;
+      logic                  lacking;
+      logic  [MAX_ORDER-1:0] touched;
+      enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
+      need = need_of(i_req_op[s], i_req_order[s], i_req_count[s]);
+      stream_alloc[s] = enters && (op_e'(i_req_op[s]) != OP_FREE);
+      stream_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
+      lacking = 1'b0;
+      for (int j = 0; j < MAX_ORDER; j++) begin
+        touched[j] = (order_t'(j) >= i_req_order[s]);
+        if ((need[j] != '0) && !i_stocked[j] && (room_left[j] < left_t'({1'b0, need[j]}))) begin
+          lacking = 1'b1;
+        end
+      end
+      stream_hold[s] = enters && (i_table_busy || ((i_map_busy & touched) != '0) || lacking);
+    end
+  end
+
+  // A request whose payload is not known yet is granted only when nothing is
+  // busy and every order has an entry to spare, which covers a single ALLOC.
+  always_comb begin
+    spare_room = !i_table_busy && (i_map_busy == '0);
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      if (!i_stocked[j] && (room_left[j] < left_t'(1))) begin
+        spare_room = 1'b0;
+      end
+    end
+  end
+
+  // Response slots, counted here with this cycle's acceptance and release
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      release_rsp[s] = o_rsp_valid[s] && i_rsp_ready[s];
+      slot_ok[s] = (out_t'(outstanding_r[s] + out_t'(accept[s])) - out_t'(release_rsp[s])) <
+          out_t'(RSP_SLOTS);
+    end
+  end
+
+  // Fair acceptance
+  //
+  // Allocations take turns in round-robin order of their own. Only the first
+  // stream with an allocation from that turn pointer can be granted one, so a
+  // held allocation holds every younger one behind it. A stream whose oldest
+  // response is waiting to be taken loses its turn, so its own backpressure
+  // never stalls another. One that only waits for a response in flight keeps
+  // it. An ALLOC or BATCH with a decode error takes its turn like any other.
+  assign rsp_stalled = o_rsp_valid & ~i_rsp_ready;
+  assign first_alloc = first_from(
+      others_valid & stream_alloc & (slot_ok | ~rsp_stalled), alloc_turn_r
+  );
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      turn_ok[s] = !stream_turn[s] || first_alloc[s];
+    end
+    alloc_turn_nxt = alloc_turn_r;
+    if ((grant & others_valid & stream_turn) != '0) begin
+      alloc_turn_nxt = (grant_index == STREAM_IDX_W'(NUM_STREAMS - 1)) ? '0 : grant_index + 1'b1;
+    end
+  end
+
   // Next grant
   //
   // The issue queue's pop is left out of the room count. It comes late from
   // the issue unit's wait logic, and ignoring it costs at most one cycle of
-  // acceptance when the queue is nearly full.
+  // acceptance when the queue is nearly full. A stream accepted in this cycle
+  // keeps its ready when no other stream is requesting, so a lone stream is
+  // accepted back to back.
   assign queue_room = accept_any ? (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - 1)) :
                                    (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
 
-  assign eligible = i_req_valid & ~accept & slot_free_next &
+  assign repeat_grant = accept & slot_ok & {NUM_STREAMS{(others_valid == '0) && spare_room}};
+
+  assign eligible = ((others_valid & slot_ok & ~stream_hold & turn_ok) | repeat_grant) &
                     {NUM_STREAMS{queue_room && i_accept_en}};
 
   tkv_rr_arb #(
@@ -218,9 +393,17 @@ module tkv_frontend
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= '0;
+      ready_r       <= '0;
+      claim_r       <= '0;
+      alloc_turn_r  <= '0;
+      outstanding_r <= '0;
     end else begin
-      ready_r <= ready_nxt;
+      ready_r      <= ready_nxt;
+      claim_r      <= claim_nxt;
+      alloc_turn_r <= alloc_turn_nxt;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        outstanding_r[s] <= outstanding_r[s] + out_t'(accept[s]) - out_t'(release_rsp[s]);
+      end
     end
   end
 
@@ -299,6 +482,61 @@ module tkv_frontend
 
   a_ready_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept_en |-> o_req_ready == '0);
+
+  // Occupancy counted here agrees with the slot ring of every stream
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_slots
+    a_slot_count_agrees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !accept[s] |-> slot_ok[s] == slot_free_next[s]);
+
+    if ((1 << OUT_W) - 1 > RSP_SLOTS) begin : g_range
+      a_slot_never_over :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       outstanding_r[s] <= out_t'(RSP_SLOTS));
+    end
+  end
+
+  // Claims never wrap, and none is left once the issue queue is empty
+  for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
+    a_claim_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     32'(claim_r[j]) + 32'(push_need[j]) >= 32'(pop_need[j]));
+
+    a_claim_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_empty |-> claim_r[j] == '0);
+  end
+
+  // Fair acceptance: while a stream presents an allocation and takes its
+  // responses, at most NUM_STREAMS-1 allocations of other streams are accepted.
+  localparam int unsigned PASS_W = $clog2(NUM_STREAMS + 1);
+
+  logic [NUM_STREAMS-1:0][PASS_W-1:0] passed_r;
+  logic [NUM_STREAMS-1:0]             slot_starved_r;
+  logic                               alloc_accepted;
+
+  assign alloc_accepted = accept_any && ((accept & stream_turn) != '0);
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (!i_rst_n || !i_req_valid[s] || accept[s] || !stream_turn[s]) begin
+        passed_r[s]       <= '0;
+        slot_starved_r[s] <= 1'b0;
+      end else begin
+        if (alloc_accepted && (passed_r[s] != '1)) begin
+          passed_r[s] <= passed_r[s] + 1'b1;
+        end
+        if (!slot_ok[s] && rsp_stalled[s]) begin
+          slot_starved_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_fair
+    a_fair_acceptance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !slot_starved_r[s] |-> passed_r[s] <= PASS_W'(NUM_STREAMS - 1));
+  end
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);

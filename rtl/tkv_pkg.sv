@@ -112,11 +112,14 @@ package tkv_pkg;
     page_t  page;
   } check_t;
 
-  // Count change of one coalesced free, applied in its update stage
+  // Count change of one coalesced free, applied in its update stage. The
+  // masks repeat the orders and depth decoded, one bit per order.
   typedef struct packed {
-    logic   valid;
-    order_t order;
-    order_t depth;
+    logic                      valid;
+    order_t                    order;
+    order_t                    depth;
+    logic [TKV_ORDERS_MAX-1:0] removed;
+    logic [TKV_ORDERS_MAX-1:0] inserted;
   } merge_t;
 
   // Response written into a stream's slot

@@ -99,6 +99,8 @@ module tkv_top
   logic                                             init_start;
   logic                                             engine_busy;
   logic                                             engine_idle;
+  qcount_t     [MAX_ORDER-1:0]                      queue_room;
+  logic        [MAX_ORDER-1:0]                      queue_stocked;
   logic                                             front_idle;
   logic                                             issue_idle;
 
@@ -131,6 +133,10 @@ module tkv_top
       .o_rsp_count (o_rsp_count),
       .o_rsp_page  (o_rsp_page),
       .i_accept_en (init_done),
+      .i_room      (queue_room),
+      .i_stocked   (queue_stocked),
+      .i_map_busy  (map_busy),
+      .i_table_busy(table_busy),
       .o_op_valid  (op_valid),
       .o_op        (op_head),
       .i_op_pop    (op_pop),
@@ -151,13 +157,16 @@ module tkv_top
       .i_op         (op_head),
       .o_op_pop     (op_pop),
       .i_queue_count(queue_count),
-      .i_busy       (engine_busy),
+      .i_map_busy   (map_busy),
+      .i_table_busy (table_busy),
       .i_init_blk   (init_blk),
       .i_merge      (merge),
       .o_alloc_fire (alloc_fire),
       .o_free_fire  (free_fire),
       .o_fire_op    (fire_op),
       .o_fire_plan  (fire_plan),
+      .o_room       (queue_room),
+      .o_stocked    (queue_stocked),
       .o_free_count (free_count),
       .o_idle       (issue_idle)
   );
@@ -286,7 +295,7 @@ module tkv_top
       .o_irq       (o_irq),
       .i_free_count(free_count),
       .i_init_done (init_done),
-      .i_idle      (engine_idle),
+      .i_idle      (front_idle),
       .i_decode_err(decode_err),
       .i_check_err (check_err),
       .o_rsv_base  (rsv_base),
@@ -314,5 +323,86 @@ module tkv_top
   if (NUM_RSV < 1 || NUM_RSV > TKV_NUM_RSV_MAX) begin : g_bad_rsv
     $error("NUM_RSV must be 1 to 8");
   end
+
+`ifndef SYNTHESIS
+
+  // Port-level bookkeeping of every stream
+  //
+  // We keep the tags of accepted requests in acceptance order and match each
+  // response taken against the oldest one, and count the slot writes of every
+  // unit against the acceptances. A response that never comes trips the
+  // answer limit, which is far above every latency bound and only catches a
+  // lost response.
+  localparam int unsigned ANSWER_LIMIT = 256;
+  localparam int unsigned TRACK_W = $clog2(RSP_SLOTS + 1);
+  localparam int unsigned WAIT_W = $clog2(ANSWER_LIMIT + 1);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_stream
+    logic [RSP_SLOTS-1:0][TAG_W-1:0] tag_track_r;
+    logic [  TRACK_W-1:0]            accepted_r;
+    logic [  TRACK_W-1:0]            written_r;
+    logic [  TRACK_W-1:0]            holding;
+    logic [   WAIT_W-1:0]            unanswered_r;
+    logic                            req_accept;
+    logic                            rsp_taken;
+    logic [          1:0]            slot_writes;
+
+    assign req_accept = i_req_valid[s] && o_req_ready[s];
+    assign rsp_taken = o_rsp_valid[s] && i_rsp_ready[s];
+    assign holding = accepted_r - TRACK_W'(rsp_taken);
+    assign slot_writes = 2'(u_frontend.g_stream[s].u_slots.i_wr[0].valid) +
+        2'(u_frontend.g_stream[s].u_slots.i_wr[1].valid) +
+        2'(u_frontend.g_stream[s].u_slots.i_wr[2].valid);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        accepted_r   <= '0;
+        written_r    <= '0;
+        unanswered_r <= '0;
+      end else begin
+        accepted_r <= holding + TRACK_W'(req_accept);
+        written_r  <= written_r + TRACK_W'(slot_writes) - TRACK_W'(rsp_taken);
+        if ((accepted_r != '0) && !o_rsp_valid[s]) begin
+          unanswered_r <= (unanswered_r == WAIT_W'(ANSWER_LIMIT)) ? unanswered_r :
+              unanswered_r + 1'b1;
+        end else begin
+          unanswered_r <= '0;
+        end
+      end
+    end
+
+    // Tags shift down as responses are taken
+    always_ff @(posedge i_clk) begin
+      if (rsp_taken) begin
+        for (int e = 0; e + 1 < RSP_SLOTS; e++) begin
+          tag_track_r[e] <= tag_track_r[e+1];
+        end
+      end
+      for (int e = 0; e < RSP_SLOTS; e++) begin
+        if (req_accept && (holding == TRACK_W'(e))) begin
+          tag_track_r[e] <= i_req_tag[s];
+        end
+      end
+    end
+
+    // A response leaves only for an accepted request, oldest first
+    a_response_after_accept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_valid[s] |-> (accepted_r != '0) && (written_r != '0));
+
+    a_response_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rsp_valid[s] |-> o_rsp_tag[s] == tag_track_r[0]);
+
+    // Every accepted request is written exactly once into its slot
+    a_written_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(written_r) + 32'(slot_writes) <= 32'(accepted_r) + 32'(req_accept));
+
+    a_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) unanswered_r < WAIT_W'(ANSWER_LIMIT));
+  end
+
+`endif
 
 endmodule
