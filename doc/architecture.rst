@@ -586,24 +586,30 @@ order-0 allocations in the issue queue and a queue of 3 entries at order 0
 leave one spare entry, so a third ALLOC of order 0 is granted and a BATCH of
 2 at order 0 is held until the walker refills.
 
-Holding is fair. ALLOC and BATCH requests take turns in a round-robin order
-of their own, kept by a turn pointer that moves past every stream granted an
-allocation. Only the first stream from the pointer that presents an
-allocation and has a free response slot can be granted one. If its request is
-held, every other allocation waits behind it, while FREEs of other streams
-still go. Every other stream can take its turn at most once before the pointer
-reaches a waiting stream, so at most NUM_STREAMS-1 allocations of other
-streams are accepted in front of it, which an assertion checks. A stream
-without a free slot loses its turn, so its own backpressure never stalls the
-others, and the bound does not cover the time it spends without a slot.
+Holding is fair. ALLOC and BATCH requests, including those with a decode
+error, take turns in a round-robin order of their own, kept by a turn pointer
+that moves past every stream granted an allocation. Only the first stream from
+the pointer that presents an allocation can be granted one. If its request is
+held, or its slots are all taken by responses still in flight, every other
+allocation waits behind it, while FREEs of other streams still go. Every other
+stream can take its turn at most once before the pointer reaches a waiting
+stream, so at most NUM_STREAMS-1 allocations of other streams are accepted in
+front of it, which an assertion checks. A stream whose oldest response is
+valid and not taken loses its turn, so its own backpressure never stalls the
+others, and the bound does not cover that time.
 
 A stream accepted in the current cycle keeps its ready for the next cycle when
-no other stream is requesting, so a lone stream is accepted back to back.
+no other stream is requesting, so a lone stream can be accepted back to back.
 Its next request is not known yet, so this repeated grant also requires that
-nothing is busy and that every order has a spare queue entry after the
-accepted request, which covers a single ALLOC. A BATCH presented right after
-such a repeated grant can still find too few entries and wait inside for the
-refill walker.
+nothing is busy and that every order either has a spare queue entry after the
+accepted request or holds every free block in its queue, which covers a single
+ALLOC. A BATCH presented right after a repeated grant can still find too few
+entries and wait inside for the refill walker. With RSP_SLOTS of 2 a
+lone stream is still limited by its slots. A slot is taken for the ALLOC
+latency of 4 cycles plus the cycle in which the response is taken, so two
+slots carry at most two requests every five cycles.
+
+Response entries at and beyond the response count read as zero.
 
 Initializer (``tkv_init``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
