@@ -148,7 +148,6 @@ module tkv_frontend
   need_t                                       pop_need;
   left_t     [     MAX_ORDER-1:0]              room_left;
   logic                                        spare_room;
-  logic      [   NUM_STREAMS-1:0]              stream_alloc;
   logic      [   NUM_STREAMS-1:0]              stream_turn;
   logic      [   NUM_STREAMS-1:0]              stream_hold;
   logic      [   NUM_STREAMS-1:0]              slot_ok;
@@ -307,7 +306,6 @@ module tkv_frontend
       logic  [MAX_ORDER-1:0] touched;
       enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
       need = need_of(i_req_op[s], i_req_order[s], i_req_count[s]);
-      stream_alloc[s] = enters && (op_e'(i_req_op[s]) != OP_FREE);
       stream_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
       lacking = 1'b0;
       for (int j = 0; j < MAX_ORDER; j++) begin
@@ -350,7 +348,7 @@ module tkv_frontend
   // it. An ALLOC or BATCH with a decode error takes its turn like any other.
   assign rsp_stalled = o_rsp_valid & ~i_rsp_ready;
   assign first_alloc = first_from(
-      others_valid & stream_alloc & (slot_ok | ~rsp_stalled), alloc_turn_r
+      others_valid & stream_turn & (slot_ok | ~rsp_stalled), alloc_turn_r
   );
 
   always_comb begin
