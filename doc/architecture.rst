@@ -603,8 +603,9 @@ no other stream is requesting, so a lone stream can be accepted back to back.
 Its next request is not known yet, so this repeated grant also requires that
 nothing is busy and that every order either has a spare queue entry after the
 accepted request or holds every free block in its queue, which covers a single
-ALLOC. A BATCH presented right after a repeated grant can still find too few
-entries and wait inside for the refill walker. With RSP_SLOTS of 2 a
+ALLOC, and it is never given right behind a BATCH. A BATCH presented right
+after a repeated grant behind an ALLOC can still find too few entries and wait
+inside for the refill walker. With RSP_SLOTS of 2 a
 lone stream is still limited by its slots. A slot is taken for the ALLOC
 latency of 4 cycles plus the cycle in which the response is taken, so two
 slots carry at most two requests every five cycles.
