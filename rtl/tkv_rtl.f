@@ -6,6 +6,7 @@ tkv_bank_ram.sv
 tkv_fifo.sv
 tkv_rr_arb.sv
 tkv_free_queue.sv
+tkv_free_pending.sv
 tkv_free_levels.sv
 tkv_refill_walker.sv
 tkv_free_map.sv
@@ -18,5 +19,7 @@ tkv_issue.sv
 tkv_split_engine.sv
 tkv_coalesce.sv
 tkv_init.sv
+tkv_watermark.sv
+tkv_err_log.sv
 tkv_regs.sv
 tkv_top.sv
