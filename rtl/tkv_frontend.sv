@@ -297,7 +297,10 @@ module tkv_frontend
   //
   // An allocation goes ahead at an order when the queue holds every free
   // block there or enough entries for it after the claims in front of it.
-  // Every request waits while a unit it touches is busy.
+  // Every request waits while a map it touches is busy, and an allocation
+  // also while the order table is. The table's o_busy is taken here in the
+  // cycle it is seen, because the mark buffer's reserve counts on it. A free
+  // adds no mark, so it never waits for the table.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       need_t                 need;
@@ -314,7 +317,8 @@ module tkv_frontend
           lacking = 1'b1;
         end
       end
-      stream_hold[s] = enters && (i_table_busy || ((i_map_busy & touched) != '0) || lacking);
+      stream_hold[s] = enters && ((stream_turn[s] && i_table_busy) ||
+                                  ((i_map_busy & touched) != '0) || lacking);
     end
   end
 

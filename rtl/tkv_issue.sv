@@ -25,7 +25,6 @@ module tkv_issue
     // Engine state
     input qcount_t   [MAX_ORDER-1:0] i_queue_count,
     input logic      [MAX_ORDER-1:0] i_map_busy,
-    input logic                      i_table_busy,
     input init_blk_t                 i_init_blk,
     input merge_t                    i_merge,
 
@@ -311,8 +310,9 @@ module tkv_issue
   // Frees fire back to back, because the coalescing engine patches a probe
   // with the updates of the free ahead of it. An allocation waits for a free
   // in X1 or X2 at or below the top order its plan reads, whose depth is not
-  // known yet. A busy map or order table holds only the operations that touch
-  // it, and a plan that does not fit touches neither.
+  // known yet. A busy map holds only the operations that touch it, and a plan
+  // that does not fit touches none. The order table never holds an operation
+  // here, because the front end holds allocations while it is busy.
   always_comb begin
     is_free     = (i_op.op == OP_FREE);
     engine_open = i_op_valid && !i_init_blk.valid && !init_seen_r;
@@ -321,8 +321,8 @@ module tkv_issue
       read_mask[m] = plan.fits && (order_t'(m) >= i_op.order) && (order_t'(m) <= plan.src_order);
       free_mask[m] = (order_t'(m) >= i_op.order);
     end
-    alloc_busy = plan.fits && (i_table_busy || ((i_map_busy & read_mask) != '0));
-    free_busy = i_table_busy || ((i_map_busy & free_mask) != '0);
+    alloc_busy = plan.fits && ((i_map_busy & read_mask) != '0);
+    free_busy = (i_map_busy & free_mask) != '0;
 
     older_free_hit = 1'b0;
     for (int s = 0; s < int'(FREE_STAGES); s++) begin

@@ -158,7 +158,6 @@ module tkv_top
       .o_op_pop     (op_pop),
       .i_queue_count(queue_count),
       .i_map_busy   (map_busy),
-      .i_table_busy (table_busy),
       .i_init_blk   (init_blk),
       .i_merge      (merge),
       .o_alloc_fire (alloc_fire),
