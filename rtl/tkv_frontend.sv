@@ -68,9 +68,10 @@ module tkv_frontend
   localparam int unsigned WR_MERGE = 2;
   localparam int unsigned WRITERS = 3;
 
-  // Queue entries claimed by accepted allocations that have not fired, at
-  // most a full batch for every issue queue entry
-  localparam int unsigned CLAIM_W = $clog2(QUEUE_DEPTH * TKV_BATCH_MAX + 1);
+  // Queue entries claimed by accepted requests, at most a full batch for
+  // every issue queue entry and one entry for each free in X1 and X2
+  localparam int unsigned FREE_STAGES = 2;
+  localparam int unsigned CLAIM_W = $clog2(QUEUE_DEPTH * TKV_BATCH_MAX + FREE_STAGES + 1);
   localparam int unsigned LEFT_W = CLAIM_W + 2;
   localparam int unsigned OUT_W = $clog2(RSP_SLOTS + 1);
   localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
@@ -111,6 +112,24 @@ module tkv_frontend
     return need;
   endfunction
 
+  // Queue entries that a free can remove as buddies, one at every order it
+  // probes
+  function automatic need_t removes_of(order_t order);
+    need_t removes;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      removes[j] = count_t'((order_t'(j) >= order) && (j < MAX_ORDER - 1));
+    end
+    return removes;
+  endfunction
+
+  // Entries claimed by a request in the issue queue
+  function automatic need_t claim_of(op_e op, order_t order, count_t count);
+    if (op == OP_FREE) begin
+      return removes_of(order);
+    end
+    return need_of(op, order, count);
+  endfunction
+
   // Stream order starting at the round-robin priority
   function automatic logic [NUM_STREAMS-1:0] first_from(logic [NUM_STREAMS-1:0] request,
                                                         logic [STREAM_IDX_W-1:0] start);
@@ -146,6 +165,9 @@ module tkv_frontend
   claim_t    [     MAX_ORDER-1:0]              claim_nxt;
   need_t                                       push_need;
   need_t                                       pop_need;
+  need_t                                       free_release;
+  logic      [   FREE_STAGES-1:0]              free_stage_r;
+  order_t    [   FREE_STAGES-1:0]              free_order_r;
   left_t     [     MAX_ORDER-1:0]              room_left;
   logic                                        spare_room;
   logic      [   NUM_STREAMS-1:0]              stream_turn;
@@ -279,13 +301,19 @@ module tkv_frontend
 
   assign o_op_valid = !queue_empty;
 
-  // Queue claims of accepted allocations that have not fired
-  assign push_need  = push ? need_of(push_op.op, push_op.order, push_op.count) : '0;
-  assign pop_need   = i_op_pop ? need_of(o_op.op, o_op.order, o_op.count) : '0;
+  // Queue claims of accepted requests
+  //
+  // An allocation gives its claim back when it fires. A free keeps its claim
+  // until its buddies are removed in X3, where the issue unit's room counts
+  // them, so the claim is dropped at the end of X2.
+  assign push_need = push ? claim_of(push_op.op, push_op.order, push_op.count) : '0;
+  assign pop_need = (i_op_pop && (o_op.op != OP_FREE)) ? claim_of(o_op.op, o_op.order, o_op.count) : '0;
+  assign free_release = free_stage_r[FREE_STAGES-1] ? removes_of(free_order_r[FREE_STAGES-1]) : '0;
 
   always_comb begin
     for (int j = 0; j < MAX_ORDER; j++) begin
-      claim_nxt[j] = claim_r[j] + claim_t'(push_need[j]) - claim_t'(pop_need[j]);
+      claim_nxt[j] = claim_r[j] + claim_t'(push_need[j]) - claim_t'(pop_need[j]) -
+          claim_t'(free_release[j]);
       room_left[j] = left_t'({1'b0, i_room[j]}) - left_t'({1'b0, claim_r[j]}) -
           left_t'({1'b0, push_need[j]});
     end
@@ -402,14 +430,20 @@ module tkv_frontend
       claim_r       <= '0;
       alloc_turn_r  <= '0;
       outstanding_r <= '0;
+      free_stage_r  <= '0;
     end else begin
       ready_r      <= ready_nxt;
       claim_r      <= claim_nxt;
+      free_stage_r <= {free_stage_r[FREE_STAGES-2:0], i_op_pop && (o_op.op == OP_FREE)};
       alloc_turn_r <= alloc_turn_nxt;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         outstanding_r[s] <= outstanding_r[s] + out_t'(accept[s]) - out_t'(release_rsp[s]);
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_order_r <= {free_order_r[FREE_STAGES-2:0], o_op.order};
   end
 
   // Ready falls with i_accept_en in the same cycle, so a re-run of the
@@ -501,14 +535,17 @@ module tkv_frontend
     end
   end
 
-  // Claims never wrap, and none is left once the issue queue is empty
+  // Claims never wrap, and none is left once the issue queue and the free
+  // stages are empty
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
     a_claim_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     32'(claim_r[j]) + 32'(push_need[j]) >= 32'(pop_need[j]));
+                     32'(claim_r[j]) + 32'(push_need[j]) >=
+                     32'(pop_need[j]) + 32'(free_release[j]));
 
     a_claim_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_empty |-> claim_r[j] == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     queue_empty && (free_stage_r == '0) |-> claim_r[j] == '0);
   end
 
   // Fair acceptance: while a stream presents an allocation and takes its
