@@ -351,13 +351,12 @@ module tkv_frontend
   end
 
   // A request whose payload is not known yet is granted only when nothing is
-  // busy and every order has an entry to spare, which covers a single ALLOC.
-  // It is never granted right behind a BATCH, because a second batch at the
-  // same order would then wait inside for the refill walker.
+  // busy and every order has a full batch of entries to spare, which is the
+  // most that any next request can take there.
   always_comb begin
     spare_room = !i_table_busy && (i_map_busy == '0);
     for (int j = 0; j < MAX_ORDER; j++) begin
-      if (!i_stocked[j] && (room_left[j] < left_t'(1))) begin
+      if (!i_stocked[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
         spare_room = 1'b0;
       end
     end
@@ -405,8 +404,7 @@ module tkv_frontend
   assign queue_room = accept_any ? (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - 1)) :
                                    (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
 
-  assign repeat_grant = accept & slot_ok &
-      {NUM_STREAMS{(others_valid == '0) && spare_room && (acc_op != OP_BATCH)}};
+  assign repeat_grant = accept & slot_ok & {NUM_STREAMS{(others_valid == '0) && spare_room}};
 
   assign eligible = ((others_valid & slot_ok & ~stream_hold & turn_ok) | repeat_grant) &
                     {NUM_STREAMS{queue_room && i_accept_en}};
