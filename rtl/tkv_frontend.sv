@@ -43,6 +43,7 @@ module tkv_frontend
     input logic    [MAX_ORDER-1:0] i_stocked,
     input logic    [MAX_ORDER-1:0] i_map_busy,
     input logic                    i_table_busy,
+    output logic   [MAX_ORDER-1:0] o_short,
 
     // Issue queue head
     output logic o_op_valid,
@@ -172,6 +173,7 @@ module tkv_frontend
   logic                                        spare_room;
   logic      [   NUM_STREAMS-1:0]              stream_turn;
   logic      [   NUM_STREAMS-1:0]              stream_hold;
+  logic      [   NUM_STREAMS-1:0][MAX_ORDER-1:0] stream_short;
   logic      [   NUM_STREAMS-1:0]              slot_ok;
   logic      [   NUM_STREAMS-1:0]              others_valid;
   logic      [   NUM_STREAMS-1:0]              repeat_grant;
@@ -338,13 +340,12 @@ module tkv_frontend
       enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
       need = need_of(i_req_op[s], i_req_order[s], i_req_count[s]);
       stream_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
-      lacking = 1'b0;
       for (int j = 0; j < MAX_ORDER; j++) begin
         touched[j] = (order_t'(j) >= i_req_order[s]);
-        if ((need[j] != '0) && !i_stocked[j] && (room_left[j] < left_t'({1'b0, need[j]}))) begin
-          lacking = 1'b1;
-        end
+        stream_short[s][j] = (need[j] != '0) && !i_stocked[j] &&
+            (room_left[j] < left_t'({1'b0, need[j]}));
       end
+      lacking = (stream_short[s] != '0);
       stream_hold[s] = enters && ((stream_turn[s] && i_table_busy) ||
                                   ((i_map_busy & touched) != '0) || lacking);
     end
@@ -383,6 +384,16 @@ module tkv_frontend
   assign first_alloc = first_from(
       others_valid & stream_turn & (slot_ok | ~rsp_stalled), alloc_turn_r
   );
+
+  // Maps that the allocation holding the turn waits for
+  always_comb begin
+    o_short = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (first_alloc[s]) begin
+        o_short |= stream_short[s];
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin

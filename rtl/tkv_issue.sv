@@ -25,6 +25,7 @@ module tkv_issue
     // Engine state
     input qcount_t   [MAX_ORDER-1:0] i_queue_count,
     input logic      [MAX_ORDER-1:0] i_map_busy,
+    input logic      [MAX_ORDER-1:0] i_short,
     input init_blk_t                 i_init_blk,
     input merge_t                    i_merge,
 
@@ -45,6 +46,15 @@ module tkv_issue
   localparam int unsigned TOP_ORDER = MAX_ORDER - 1;
   localparam int unsigned FREE_STAGES = 2;
   localparam int unsigned IDLE_CYCLES = 4;
+
+  // A walker takes a leaf word only in a cycle with no probe of its map in it
+  // or two cycles before. After STARVE_FIRES frees that probe a map whose
+  // refill a held allocation waits for, frees that probe it stay back for
+  // BUBBLE_CYCLES, so the map sees one such cycle in every eight.
+  localparam int unsigned STARVE_FIRES = 5;
+  localparam int unsigned BUBBLE_CYCLES = 3;
+  localparam int unsigned STARVE_W = $clog2(STARVE_FIRES + 1);
+  localparam int unsigned BUBBLE_W = $clog2(BUBBLE_CYCLES + 1);
 
   // Capacity saturates at the batch limit. A second copy saturated at twice
   // the limit tells whether one allocation can pull the first copy below it.
@@ -135,6 +145,14 @@ module tkv_issue
   logic                          alloc_base_big;
 
   logic        [IDLE_CYCLES-1:0] fire_history_r;
+
+  // Walker bubbles
+  logic        [  MAX_ORDER-1:0] hungry_r;
+  logic        [  MAX_ORDER-1:0] probe_mask;
+  logic        [   STARVE_W-1:0] starve_r;
+  logic        [   BUBBLE_W-1:0] bubble_r;
+  logic                          starves;
+  logic                          bubble_hold;
 
   // Wait decisions
   logic                          is_free;
@@ -320,7 +338,10 @@ module tkv_issue
     for (int m = 0; m < MAX_ORDER; m++) begin
       read_mask[m] = plan.fits && (order_t'(m) >= i_op.order) && (order_t'(m) <= plan.src_order);
       free_mask[m] = (order_t'(m) >= i_op.order);
+      probe_mask[m] = (order_t'(m) >= i_op.order) && (m < int'(TOP_ORDER));
     end
+    starves = (hungry_r & probe_mask) != '0;
+    bubble_hold = (bubble_r != '0) && starves;
     alloc_busy = plan.fits && ((i_map_busy & read_mask) != '0);
     free_busy = (i_map_busy & free_mask) != '0;
 
@@ -348,7 +369,7 @@ module tkv_issue
     // The free's fire is kept apart from the planner's path
     alloc_go = engine_open && !is_free && !older_free_hit && !queue_short && !cap_wait &&
         !alloc_busy;
-    free_go = engine_open && is_free && !free_busy;
+    free_go = engine_open && is_free && !free_busy && !bubble_hold;
     fire = alloc_go || free_go;
   end
 
@@ -377,6 +398,9 @@ module tkv_issue
       alloc_valid_r  <= 1'b0;
       init_seen_r    <= 1'b0;
       fire_history_r <= '0;
+      hungry_r       <= '0;
+      starve_r       <= '0;
+      bubble_r       <= '0;
     end else begin
       count_r        <= count_keep;
       small_r        <= small_nxt;
@@ -389,6 +413,19 @@ module tkv_issue
       alloc_valid_r  <= o_alloc_fire && plan.fits;
       init_seen_r    <= i_init_blk.valid;
       fire_history_r <= {fire_history_r[IDLE_CYCLES-2:0], fire};
+      hungry_r       <= i_short;
+
+      if (bubble_r != '0) begin
+        bubble_r <= bubble_r - 1'b1;
+      end else if (free_go && starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
+        bubble_r <= BUBBLE_W'(BUBBLE_CYCLES);
+      end
+
+      if (hungry_r == '0 || bubble_r != '0) begin
+        starve_r <= '0;
+      end else if (free_go && starves) begin
+        starve_r <= (starve_r == STARVE_W'(STARVE_FIRES - 1)) ? '0 : starve_r + 1'b1;
+      end
     end
   end
 

@@ -101,6 +101,7 @@ module tkv_top
   logic                                             engine_idle;
   qcount_t     [MAX_ORDER-1:0]                      queue_room;
   logic        [MAX_ORDER-1:0]                      queue_stocked;
+  logic        [MAX_ORDER-1:0]                      queue_short;
   logic                                             front_idle;
   logic                                             issue_idle;
 
@@ -137,6 +138,7 @@ module tkv_top
       .i_stocked   (queue_stocked),
       .i_map_busy  (map_busy),
       .i_table_busy(table_busy),
+      .o_short     (queue_short),
       .o_op_valid  (op_valid),
       .o_op        (op_head),
       .i_op_pop    (op_pop),
@@ -158,6 +160,7 @@ module tkv_top
       .o_op_pop     (op_pop),
       .i_queue_count(queue_count),
       .i_map_busy   (map_busy),
+      .i_short      (queue_short),
       .i_init_blk   (init_blk),
       .i_merge      (merge),
       .o_alloc_fire (alloc_fire),
