@@ -39,11 +39,11 @@ module tkv_frontend
     input logic i_accept_en,
 
     // Engine state for the port hold
-    input qcount_t [MAX_ORDER-1:0] i_room,
-    input logic    [MAX_ORDER-1:0] i_stocked,
-    input logic    [MAX_ORDER-1:0] i_map_busy,
-    input logic                    i_table_busy,
-    output logic   [MAX_ORDER-1:0] o_short,
+    input  qcount_t [MAX_ORDER-1:0] i_room,
+    input  logic    [MAX_ORDER-1:0] i_stocked,
+    input  logic    [MAX_ORDER-1:0] i_map_busy,
+    input  logic                    i_table_busy,
+    output logic    [MAX_ORDER-1:0] o_short,
 
     // Issue queue head
     output logic o_op_valid,
@@ -151,73 +151,74 @@ module tkv_frontend
   endfunction
 
   // Grant and acceptance
-  logic      [   NUM_STREAMS-1:0]              ready_r;
-  logic      [   NUM_STREAMS-1:0]              ready_nxt;
-  logic      [   NUM_STREAMS-1:0]              accept;
-  logic                                        accept_any;
-  logic      [   NUM_STREAMS-1:0]              eligible;
-  logic      [   NUM_STREAMS-1:0]              grant;
-  logic      [  STREAM_IDX_W-1:0]              grant_index;
-  logic                                        queue_room;
-  logic      [   NUM_STREAMS-1:0]              slot_free_next;
+  logic      [   NUM_STREAMS-1:0]                ready_r;
+  logic      [   NUM_STREAMS-1:0]                ready_nxt;
+  logic      [   NUM_STREAMS-1:0]                accept;
+  logic                                          accept_any;
+  logic      [   NUM_STREAMS-1:0]                eligible;
+  logic      [   NUM_STREAMS-1:0]                grant;
+  logic      [  STREAM_IDX_W-1:0]                grant_index;
+  logic                                          queue_room;
+  logic      [   NUM_STREAMS-1:0]                slot_free_next;
 
   // Port hold
-  claim_t    [     MAX_ORDER-1:0]              claim_r;
-  claim_t    [     MAX_ORDER-1:0]              claim_nxt;
-  need_t                                       push_need;
-  need_t                                       pop_need;
-  need_t                                       free_release;
-  logic      [   FREE_STAGES-1:0]              free_stage_r;
-  order_t    [   FREE_STAGES-1:0]              free_order_r;
-  left_t     [     MAX_ORDER-1:0]              room_left;
-  logic                                        spare_room;
-  logic      [   NUM_STREAMS-1:0]              stream_turn;
-  logic      [   NUM_STREAMS-1:0]              stream_hold;
+  claim_t    [     MAX_ORDER-1:0]                claim_r;
+  claim_t    [     MAX_ORDER-1:0]                claim_nxt;
+  need_t                                         push_need;
+  need_t                                         pop_need;
+  need_t                                         free_release;
+  logic      [   FREE_STAGES-1:0]                free_stage_r;
+  order_t    [   FREE_STAGES-1:0]                free_order_r;
+  left_t     [     MAX_ORDER-1:0]                room_left;
+  logic                                          spare_room;
+  logic      [   NUM_STREAMS-1:0]                stream_turn;
+  logic      [   NUM_STREAMS-1:0]                stream_hold;
+  logic      [   NUM_STREAMS-1:0]                free_starves;
   logic      [   NUM_STREAMS-1:0][MAX_ORDER-1:0] stream_short;
-  logic      [   NUM_STREAMS-1:0]              slot_ok;
-  logic      [   NUM_STREAMS-1:0]              others_valid;
-  logic      [   NUM_STREAMS-1:0]              repeat_grant;
-  logic      [   NUM_STREAMS-1:0]              turn_ok;
-  logic      [   NUM_STREAMS-1:0]              first_alloc;
-  logic      [   NUM_STREAMS-1:0]              rsp_stalled;
-  logic      [  STREAM_IDX_W-1:0]              alloc_turn_r;
-  logic      [  STREAM_IDX_W-1:0]              alloc_turn_nxt;
-  out_t      [   NUM_STREAMS-1:0]              outstanding_r;
-  logic      [   NUM_STREAMS-1:0]              release_rsp;
+  logic      [   NUM_STREAMS-1:0]                slot_ok;
+  logic      [   NUM_STREAMS-1:0]                others_valid;
+  logic      [   NUM_STREAMS-1:0]                repeat_grant;
+  logic      [   NUM_STREAMS-1:0]                turn_ok;
+  logic      [   NUM_STREAMS-1:0]                first_alloc;
+  logic      [   NUM_STREAMS-1:0]                rsp_stalled;
+  logic      [  STREAM_IDX_W-1:0]                alloc_turn_r;
+  logic      [  STREAM_IDX_W-1:0]                alloc_turn_nxt;
+  out_t      [   NUM_STREAMS-1:0]                outstanding_r;
+  logic      [   NUM_STREAMS-1:0]                release_rsp;
 
   // Accepted request
-  stream_t                                     acc_stream;
-  logic      [         TAG_W-1:0]              acc_tag;
-  logic      [               1:0]              acc_op_code;
-  op_e                                         acc_op;
-  order_t                                      acc_order;
-  count_t                                      acc_count;
-  req_page_t                                   acc_page;
-  slot_t                                       acc_slot;
-  slot_t     [   NUM_STREAMS-1:0]              alloc_slot;
+  stream_t                                       acc_stream;
+  logic      [         TAG_W-1:0]                acc_tag;
+  logic      [               1:0]                acc_op_code;
+  op_e                                           acc_op;
+  order_t                                        acc_order;
+  count_t                                        acc_count;
+  req_page_t                                     acc_page;
+  slot_t                                         acc_slot;
+  slot_t     [   NUM_STREAMS-1:0]                alloc_slot;
 
   // Decode
-  logic      [TKV_REQ_PAGE_W-1:0]              align_mask;
-  logic                                        bad_request;
-  logic                                        bad_range;
-  logic                                        misaligned;
-  logic                                        decode_fail;
-  status_e                                     decode_status;
-  op_t                                         push_op;
-  logic                                        push;
+  logic      [TKV_REQ_PAGE_W-1:0]                align_mask;
+  logic                                          bad_request;
+  logic                                          bad_range;
+  logic                                          misaligned;
+  logic                                          decode_fail;
+  status_e                                       decode_status;
+  op_t                                           push_op;
+  logic                                          push;
 
   // Issue queue
-  logic                                        queue_full;
-  logic                                        queue_empty;
-  logic      [ QUEUE_COUNT_W-1:0]              queue_count;
+  logic                                          queue_full;
+  logic                                          queue_empty;
+  logic      [ QUEUE_COUNT_W-1:0]                queue_count;
 
   // Slots
-  rsp_wr_t   [   NUM_STREAMS-1:0][WRITERS-1:0] slot_wr;
-  logic      [   NUM_STREAMS-1:0]              slot_pending;
-  status_e   [   NUM_STREAMS-1:0]              rsp_status;
+  rsp_wr_t   [   NUM_STREAMS-1:0][  WRITERS-1:0] slot_wr;
+  logic      [   NUM_STREAMS-1:0]                slot_pending;
+  status_e   [   NUM_STREAMS-1:0]                rsp_status;
 
-  err_rec_t                                    err_r;
-  err_rec_t                                    err_nxt;
+  err_rec_t                                      err_r;
+  err_rec_t                                      err_nxt;
 
   // Accepted request
   assign accept     = i_req_valid & o_req_ready;
@@ -309,7 +310,7 @@ module tkv_frontend
   // until its buddies are removed in X3, where the issue unit's room counts
   // them, so the claim is dropped at the end of X2.
   assign push_need = push ? claim_of(push_op.op, push_op.order, push_op.count) : '0;
-  assign pop_need = (i_op_pop && (o_op.op != OP_FREE)) ? claim_of(o_op.op, o_op.order, o_op.count) : '0;
+  assign pop_need = i_op_pop ? need_of(o_op.op, o_op.order, o_op.count) : '0;
   assign free_release = free_stage_r[FREE_STAGES-1] ? removes_of(free_order_r[FREE_STAGES-1]) : '0;
 
   always_comb begin
@@ -327,27 +328,36 @@ module tkv_frontend
   //
   // An allocation goes ahead at an order when the queue holds every free
   // block there or enough entries for it after the claims in front of it.
+  // A free waits while the allocation holding the turn is short at an order
+  // where the free could remove a buddy, because its claim and its probes
+  // would keep that allocation from ever finding its entries.
   // Every request waits while a map it touches is busy, and an allocation
   // also while the order table is. The table's o_busy is taken here in the
   // cycle it is seen, because the mark buffer's reserve counts on it. A free
   // adds no mark, so it never waits for the table.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      need_t                 need;
-      logic                  enters;
-      logic                  lacking;
-      logic  [MAX_ORDER-1:0] touched;
-      enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
+      need_t need;
       need = need_of(i_req_op[s], i_req_order[s], i_req_count[s]);
       stream_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
       for (int j = 0; j < MAX_ORDER; j++) begin
-        touched[j] = (order_t'(j) >= i_req_order[s]);
         stream_short[s][j] = (need[j] != '0) && !i_stocked[j] &&
             (room_left[j] < left_t'({1'b0, need[j]}));
       end
-      lacking = (stream_short[s] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic                 enters;
+      logic [MAX_ORDER-1:0] touched;
+      enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
+      for (int j = 0; j < MAX_ORDER; j++) begin
+        touched[j] = (order_t'(j) >= i_req_order[s]);
+      end
       stream_hold[s] = enters && ((stream_turn[s] && i_table_busy) ||
-                                  ((i_map_busy & touched) != '0) || lacking);
+                                  ((i_map_busy & touched) != '0) || (stream_short[s] != '0) ||
+                                  free_starves[s]);
     end
   end
 
@@ -385,13 +395,21 @@ module tkv_frontend
       others_valid & stream_turn & (slot_ok | ~rsp_stalled), alloc_turn_r
   );
 
-  // Maps that the allocation holding the turn waits for
+  // Maps that the allocation holding the turn waits for, and the frees that
+  // could remove a buddy there
   always_comb begin
     o_short = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (first_alloc[s]) begin
         o_short |= stream_short[s];
       end
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic [MAX_ORDER-1:0] removes;
+      for (int j = 0; j < MAX_ORDER; j++) begin
+        removes[j] = (order_t'(j) >= i_req_order[s]) && (j < MAX_ORDER - 1);
+      end
+      free_starves[s] = (op_e'(i_req_op[s]) == OP_FREE) && ((removes & o_short) != '0);
     end
   end
 

@@ -336,8 +336,8 @@ module tkv_issue
     engine_open = i_op_valid && !i_init_blk.valid && !init_seen_r;
 
     for (int m = 0; m < MAX_ORDER; m++) begin
-      read_mask[m] = plan.fits && (order_t'(m) >= i_op.order) && (order_t'(m) <= plan.src_order);
-      free_mask[m] = (order_t'(m) >= i_op.order);
+      read_mask[m]  = plan.fits && (order_t'(m) >= i_op.order) && (order_t'(m) <= plan.src_order);
+      free_mask[m]  = (order_t'(m) >= i_op.order);
       probe_mask[m] = (order_t'(m) >= i_op.order) && (m < int'(TOP_ORDER));
     end
     starves = (hungry_r & probe_mask) != '0;
