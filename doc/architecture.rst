@@ -42,8 +42,8 @@ counting from the cycle in which the issue unit fires it (IS).
 ========  ==============================  ========================================
 Stage     Allocation and batch            Free
 ========  ==============================  ========================================
-IS        Plan from the counts that       Fires unless a unit it touches is busy
-          every older operation leaves,
+IS        Plan from the counts that       Fires unless a map it touches is busy
+          every older operation leaves,   or a walker bubble holds it
           wait decision
 X1        Queue pops and split tails in   Order-table check, buddy probes at every
           every map of the plan, count    order from the free's order to
@@ -88,11 +88,15 @@ table need no global knowledge.
    queue entries in X1. The issue unit takes the registered queue count,
    subtracts the pops of the allocation in X1, adds its tail inserts, and
    counts a buddy removed in X3 as gone from the queue.
-4. A busy map or order table holds only the operations that touch it. An
-   allocation touches the order table and the maps from its order to
-   ``read_top``, a plan that does not fit touches nothing, and a free touches
-   the order table and every map from its order up. A unit that keeps
-   ``o_busy`` low absorbs every micro-op of the following four cycles.
+4. A busy map holds only the operations that touch it. An allocation
+   touches the maps from its order to ``read_top``, a plan that does not fit
+   touches nothing, and a free touches every map from its order up. A map
+   that keeps ``o_busy`` low absorbs every micro-op of the following four
+   cycles. The order table never holds an operation in the engine. The
+   front end holds allocations at the port while the table's ``o_busy`` is
+   high, and the mark buffer keeps a reserve for every allocation that can
+   still be accepted once ``o_busy`` was seen low (see the front end). A
+   free adds no mark, so it is never held for the table.
 
 Here is rule 2 at work. Pages 1 and 3 are free at order 0, pages 0 and 2 are
 live at order 0 and the order-2 block at page 4 is live. Free A of page 0
@@ -659,11 +663,36 @@ before, except the allocation in X1. The planner adds the X3 merge, which
 raises the capacity of every order up to the freed one by ``2^(order-m)`` and
 of the orders above it, up to the depth, by one. An allocation waits one cycle
 when the allocation in X1 could have moved the capacity of an order that it
-reads. A second copy saturated at 32 shows when an allocation in X1 cannot
-have pulled a capacity below 16, so most allocations never see this wait. A
-stale capacity can only cost a cycle, never a wrong plan. Assertions check
+reads. A second copy of the capacities, saturated at 32, shows when it
+cannot have, so most allocations never see this wait. At the X1
+allocation's own order ``k1`` and above it takes at most 16 of each order's
+capacity, so a copy of 32 there still leaves 16. Below ``k1`` it takes
+``N1 * 2^(k1-m)`` order-``m`` blocks, which can be far more than 16, so
+there we use the copy at ``k1``. Every order-``k1`` block is ``2^(k1-m)``
+order-``m`` blocks, so 16 left at ``k1`` means at least 16 below it. For
+example, with 8 free blocks at order 0 and 4 at order 3, a BATCH of 4 at
+order 3 in X1 and a BATCH of 16 at order 0 at the head, the copy at order 0
+reads 32 but the one at order 3 reads 4, so the batch waits a cycle, then
+sees a capacity of 8 and answers ``ST_NO_SPACE``. A stale capacity can only
+cost a cycle, never a wrong plan. Assertions check
 every fired plan's counts and capacities against values computed from the
 exact counts.
+
+A map's refill walker can take a leaf word only in a cycle ``T`` with no
+probe of that map in ``T`` or ``T-2``, and an order-0 free probes every map up
+to MAX_ORDER-2. Frees fired back to back could therefore keep a map from
+refilling for as long as they last, while an allocation waits at the port
+for that map. The front end reports the maps that the allocation holding
+the allocation turn waits for (``o_short``), and the issue unit registers
+them. Once five frees that probe such a map have fired while it waits, no
+free that probes it fires in the next three cycles. A free fired in cycle
+``c`` probes in ``c+1``, so a bubble over the fires of ``c`` to ``c+2``
+leaves ``c+3`` free of probes in it and two cycles before. Every map that a
+held allocation waits for thus gets a take cycle in every eight cycles at
+least, and a free is held by a bubble for at most three cycles. The front end
+also stops accepting frees that reach such a map (see the front end), so the
+bubbles only matter for the few frees accepted before the allocation was
+held.
 
 For the front end's port hold the issue unit exports ``o_room``, the queue
 entries of every order after the allocation in X1 and the buddies removed in
@@ -688,20 +717,47 @@ which costs at most a cycle when the queue is nearly full.
 
 A request is held at the port in these cases:
 
-- any request that enters the engine, while the order table or a map at or
-  above its order is busy;
+- any request that enters the engine, while a map at or above its order is
+  busy;
+- an ALLOC or BATCH that enters the engine, while the order table is busy;
+- a FREE, while the allocation that holds the allocation turn is held for
+  too few entries at an order where the free could remove a buddy (from the
+  free's order to MAX_ORDER-2);
 - an ALLOC or BATCH of ``N`` blocks at order ``k`` while some order ``j`` at
   or above ``k`` has fewer spare queue entries than the request could take
   there, ``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above, unless
   that queue holds every free block of its order.
 
 Spare entries are the issue unit's ``o_room`` less the claims of accepted
-allocations that have not fired. Every allocation claims its worst-case need
-at every order when it is pushed into the issue queue and gives the claim back
-when it fires, so the claims are empty whenever the queue is. For example, two
-order-0 allocations in the issue queue and a queue of 3 entries at order 0
-leave one spare entry, so a third ALLOC of order 0 is granted and a BATCH of
-2 at order 0 is held until the walker refills.
+requests. Every allocation claims its worst-case need at every order when it
+is pushed into the issue queue and gives the claim back when it fires. Every
+free claims one entry at each order from its own to MAX_ORDER-2, one for each
+buddy that it can remove, and keeps the claim until the end of its X2,
+because from X3 on the issue unit's room counts a removed buddy as gone. The
+claims are empty whenever the issue queue and the frees in X1 and X2 are. For
+example, two order-0 allocations in the issue queue and a queue of 3 entries
+at order 0 leave one spare entry, so a third ALLOC of order 0 is granted and
+a BATCH of 2 at order 0 is held until the walker refills. With a FREE of
+order 0 accepted as well, the third ALLOC is held too, because the free may
+remove the last entry as its buddy.
+
+While frees keep coming, their claims alone can keep the room at an order
+below what a batch needs, even with a full queue. Sixteen entries are never
+spare at order 0 while any free of order 0 is in the issue queue or in X1 or
+X2, so a BATCH of 16 at order 0 would wait for as long as a burst of order-0
+frees lasts. The front end therefore holds every FREE that could remove a
+buddy at an order where the allocation holding the turn is short, until that
+allocation is accepted. The claims of the frees already accepted drain as
+they pass X2, and no new probes of that map arrive, so the walker can refill
+it.
+
+The order table's ``o_busy`` is taken into the grant in the cycle it is seen.
+If it is low in cycle ``t``, a request granted in ``t`` is accepted in
+``t+1``, so the allocations that can still hand marks to the table are the
+ones in X2, X1 and IS in ``t``, the one fired in ``t+1`` and the four in the
+issue queue at the end of ``t+1``. The mark buffer takes eight marks from the
+last cycle in which ``o_busy`` was low, which covers them. A registered copy
+of ``o_busy`` in the front end would add a ninth.
 
 Holding is fair. ALLOC and BATCH requests, including those with a decode
 error, take turns in a round-robin order of their own, kept by a turn pointer
@@ -711,18 +767,22 @@ held, or its slots are all taken by responses still in flight, every other
 allocation waits behind it, while FREEs of other streams still go. Every other
 stream can take its turn at most once before the pointer reaches a waiting
 stream, so at most NUM_STREAMS-1 allocations of other streams are accepted in
-front of it, which an assertion checks. A stream whose oldest response is
-valid and not taken loses its turn, so its own backpressure never stalls the
-others, and the bound does not cover that time.
+front of it, which an assertion checks. A stream whose slots are all taken
+while its oldest response is valid and not taken loses its turn, so its own
+backpressure never stalls the others. The assertion stops counting for a
+request once that has happened, until the request is accepted.
 
 A stream accepted in the current cycle keeps its ready for the next cycle when
 no other stream is requesting, so a lone stream can be accepted back to back.
 Its next request is not known yet, so this repeated grant also requires that
-nothing is busy and that every order either has a spare queue entry after the
-accepted request or holds every free block in its queue, which covers a single
-ALLOC, and it is never given right behind a BATCH. A BATCH presented right
-after a repeated grant behind an ALLOC can still find too few entries and wait
-inside for the refill walker. With RSP_SLOTS of 2 a
+nothing is busy and that every order either has 16 spare entries after the
+accepted request or holds every free block in its queue. Sixteen entries are
+the most that any next request can take at one order, so a request accepted
+on a repeated grant never waits inside for the walker. An accepted
+allocation claims an entry at every order from its own up, and a free at
+every order it probes, so the repeat is given only where those orders are
+stocked. In most pools some order is not, and a lone stream is then
+accepted every other cycle. With RSP_SLOTS of 2 a
 lone stream is still limited by its slots. A slot is taken for the ALLOC
 latency of 4 cycles plus the cycle in which the response is taken, so two
 slots carry at most two requests every five cycles.
