@@ -17,12 +17,17 @@ PARAMS_mid := NUM_PAGES=16384 MAX_ORDER=10 NUM_STREAMS=4
 
 UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 
-.PHONY: all lint elab test unit clean
+.PHONY: all lint lint-header elab test unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-header
+
+# The register header must compile on its own as C
+CC ?= cc
+lint-header:
+	$(CC) -fsyntax-only -Wall -Wextra -Werror -x c sw/include/tkv_regs.h
 
 # Verilator stops on any warning, and slang does with -Werror
 $(addprefix lint-,$(BUILDS)): lint-%:
@@ -41,6 +46,7 @@ test: unit top
 
 top:
 	$(MAKE) -C dv test
+	$(MAKE) -C dv targets
 
 # What CI runs, with make -k -j so that the independent parts go side by side
 ci: lint test elab
@@ -76,7 +82,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 
 # The same synthesis with every module kept, for the cells of each unit
-HIER_FLOW = $(SYNTH_FLOW) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1
+HIER_FLOW = $(SYNTH_FLOW) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
 $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
@@ -87,7 +93,7 @@ $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 # free map runs at its order-0 size of the pnr build, and the walker at the
 # deepest summary of the full size.
 SYNTH_UNITS := tkv_issue tkv_split_engine tkv_free_queue tkv_free_map tkv_coalesce \
-  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots
+  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots tkv_regs
 UNIT_PARAMS_tkv_issue := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_split_engine := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_free_queue :=
@@ -98,6 +104,7 @@ UNIT_PARAMS_tkv_order_table := NUM_PAGES 16384 MAX_ORDER 10
 UNIT_PARAMS_tkv_mark_buffer := NUM_PAGES 16384 MAX_ORDER 10
 UNIT_PARAMS_tkv_refill_walker := LEVELS 3 ADDR_W 14
 UNIT_PARAMS_tkv_rsp_slots := TAG_W 8 RSP_SLOTS 2 WRITERS 3
+UNIT_PARAMS_tkv_regs := NUM_PAGES 1048576 MAX_ORDER 10 NUM_STREAMS 8
 UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=unit_$* \
   DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)" NUM_CORES=1

@@ -227,9 +227,10 @@ Reset and initialization
 While ``i_rst_n`` is low, and until initialization completes after it,
 ``o_req_ready`` and ``o_rsp_valid`` are low and ``STATUS.INIT_BUSY`` reads 1.
 A reset discards every outstanding request and every live allocation.
-Initialization takes about ``NUM_PAGES / 64`` cycles plus two cycles per
-block of the initial pool, for example 12,310 cycles at 2^20 pages with no
-reserved range. ``STATUS.INIT_BUSY`` tells when it has finished.
+Initialization clears every RAM in at most 128 cycles and then takes two
+cycles per block of the initial pool, for example 4,252 cycles at 2^20 pages
+with no reserved range (``make -C dv test-default`` prints it).
+``STATUS.INIT_BUSY`` tells when it has finished.
 
 Performance
 -----------
@@ -256,8 +257,10 @@ Aggregate throughput               One accepted request every 2 cycles under
 The throughput bound is stated for the default RSP_SLOTS of 2. Because a
 request holds its slot from acceptance until its response is taken, a build
 with few streams and few slots is limited by latency instead. One stream with
-one slot, for example, can accept at most one request per ALLOC latency plus
-one cycle.
+S slots can accept at most S requests per ALLOC latency plus one cycle. An
+ALLOC in an idle engine is answered after 4 cycles, so one stream needs
+RSP_SLOTS of 3 to reach one request every 2 cycles, and a one-stream build with
+2 slots stays below the bound.
 
 Registers
 ---------

@@ -42,6 +42,7 @@ module tkv_split_engine
   localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
   localparam int unsigned SEGMENTS = PART_BITS + 1;
   localparam int unsigned CAPTURE = 2 * TKV_BATCH_MAX - 1;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(TKV_QUEUE_DEPTH);
 
   function automatic int unsigned seg_base(int unsigned d);
     return 2 * TKV_BATCH_MAX - ((2 * TKV_BATCH_MAX) >> d);
@@ -69,13 +70,12 @@ module tkv_split_engine
   logic         [    MAX_ORDER-1:0]              x1_order_hot;
   logic                                          x1_go;
   count_t       [    PART_BITS-1:0]              take_rel;
-  logic         [     SEGMENTS-1:0]              src_hot;
   short_block_t                                  high_block;
   short_block_t [      CAPTURE-1:0]              capture;
   count_t       [     SEGMENTS-1:1]              seg_start;
-  short_block_t                                  last_block;
+  short_block_t [    MAX_ORDER-1:0]              last_pick;
+  short_block_t                                  last_source;
   parts_t                                        used_less;
-  short_block_t                                  last_part;
   short_block_t                                  last_page;
 
   // X1 entry layout
@@ -130,18 +130,15 @@ module tkv_split_engine
   // Takes and source position relative to k
   always_comb begin
     take_rel   = '0;
-    src_hot    = '0;
     high_block = '0;
     for (int k = 0; k < MAX_ORDER; k++) begin
       for (int d = 0; d < PART_BITS; d++) begin
         if (k + d < MAX_ORDER) begin
           take_rel[d] = take_rel[d] | (x1_order_hot[k] ? x1_plan_r.take[k+d] : '0);
-          src_hot[d]  = src_hot[d] | (x1_order_hot[k] && (x1_plan_r.src_order == order_t'(k + d)));
         end
       end
       for (int j = k + PART_BITS; j < MAX_ORDER; j++) begin
         if (x1_order_hot[k] && (x1_plan_r.src_order == order_t'(j))) begin
-          src_hot[PART_BITS] = 1'b1;
           high_block = high_block | (short_block_t'(i_queue_block[j][0]) << (j - k));
         end
       end
@@ -175,23 +172,27 @@ module tkv_split_engine
   // The last allocated part is page W = B*2^src + (used-1)*2^k. Every order j
   // from k to src-1 where bit j of W is clear gets the buddy of W's ancestor,
   // block (W >> j) | 1, which is the binary decomposition of the unused parts.
+  //
+  // B*2^src is read straight from the queues, because the tail still has to
+  // enter them in this cycle. Every order picks its last popped entry with its
+  // own take as a binary mux select, then src_order picks one order. The
+  // entries are rotated by one so that a take of 1 to 16 needs no decrement.
   always_comb begin
-    last_block = '0;
-    for (int d = 0; d < PART_BITS; d++) begin
-      for (int e = 0; e < seg_depth(d); e++) begin
-        if (src_hot[d] && (take_rel[d] == count_t'(e + 1))) begin
-          last_block = last_block | capture[seg_base(d)+e];
-        end
+    last_source = '0;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      block_t [TKV_QUEUE_DEPTH-1:0] rotated;
+      for (int e = 0; e < TKV_QUEUE_DEPTH; e++) begin
+        rotated[e] = i_queue_block[j][(e+TKV_QUEUE_DEPTH-1)%TKV_QUEUE_DEPTH];
       end
-    end
-    if (src_hot[PART_BITS]) begin
-      last_block = last_block | high_block;
+      last_pick[j] = short_block_t'(rotated[x1_plan_r.take[j][QUEUE_INDEX_W-1:0]]) << j;
+      if (x1_plan_r.src_order == order_t'(j)) begin
+        last_source = last_source | last_pick[j];
+      end
     end
   end
 
   assign used_less = x1_plan_r.src_used - parts_t'(1);
-  assign last_part = last_block | short_block_t'(used_less);
-  assign last_page = last_part << x1_plan_r.order;
+  assign last_page = last_source | (short_block_t'(used_less) << x1_plan_r.order);
 
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_tail
     assign o_tail_valid[j] = x1_go && (x1_plan_r.order <= order_t'(j)) &&

@@ -12,12 +12,9 @@ from unit_runner import ROOT, report, run_unit  # noqa: E402
 # Only the modules under test, so that this test does not depend on other units
 SOURCES = [
     "tkv_pkg.sv",
-    "models/fakeram7_128x64.sv",
-    "models/fakeram_256x64.sv",
     "models/fakeregfile_64x64.sv",
     "models/fakeregfile_128x64.sv",
     "tkv_ram.sv",
-    "tkv_buffered_ram.sv",
     "tkv_bank_ram.sv",
     "tkv_fifo.sv",
     "tkv_rr_arb.sv",

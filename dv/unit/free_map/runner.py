@@ -11,12 +11,9 @@ from unit_runner import ROOT, report, run_unit  # noqa: E402
 
 SOURCES = [
     "tkv_pkg.sv",
-    "models/fakeram7_128x64.sv",
-    "models/fakeram_256x64.sv",
     "models/fakeregfile_64x64.sv",
     "models/fakeregfile_128x64.sv",
     "tkv_ram.sv",
-    "tkv_buffered_ram.sv",
     "tkv_bank_ram.sv",
     "tkv_free_queue.sv",
     "tkv_free_pending.sv",
