@@ -42,49 +42,84 @@ counting from the cycle in which the issue unit fires it (IS).
 ========  ==============================  ========================================
 Stage     Allocation and batch            Free
 ========  ==============================  ========================================
-IS        Plan from the exact counts,     Wait decision against older frees
-          wait decision, count update
+IS        Plan from the counts that       Fires unless a map it touches is busy
+          every older operation leaves,   or a walker bubble holds it
+          wait decision
 X1        Queue pops and split tails in   Order-table check, buddy probes at every
-          every map of the plan           order from the free's order to
-                                          MAX_ORDER-2
+          every map of the plan, count    order from the free's order to
+          change                          MAX_ORDER-2
 X2        Pages assembled, marks handed   Check status and probe results return,
-          to the order table, response    merge depth computed
-          written to the slot
+          to the order table, response    probe results patched with the older
+          written to the slot             free's X3 updates, merge depth computed
 X3        --                              Buddy removes and merged insert, count
                                           change, response written to the slot
 ========  ==============================  ========================================
 
 An allocation accepted in cycle ``a`` fires in ``a+1`` at the earliest and its
-response is valid at the port in ``a+4``. A free is answered in ``a+5``.
+response is valid at the port in ``a+4``. A free is answered in ``a+5``. An
+allocation right behind a free at or below the orders it reads fires three
+cycles after the free, while the free is in X3, and is answered two cycles
+later than in an idle engine.
 
 Ordering rules
 ~~~~~~~~~~~~~~
 
 A free map can see in one cycle at most one X1 micro-op (a pop with its
 optional tail insert, or one probe) and one X3 update. The X3 update is older
-and is applied first. The issue unit guarantees the following, so the maps
-and the order table need no global knowledge.
+and is applied first. A probe presented in cycle ``c`` answers in ``c+1``
+whether the block is free after every micro-op presented up to and including
+cycle ``c``. The issue unit guarantees the following, so the maps and the order
+table need no global knowledge.
 
-1. An allocation fires only when no free in X1, X2 or X3 has an order at or
-   below ``read_top``, the highest order that the allocation's plan reads. Its
-   pops and tails then touch only orders that no free in flight will change.
-2. A free fires only when no free in X1 or X2 shares a probed word with it.
-   The words probed at order ``m`` are ``page >> (m+6)``, so two frees of
-   orders ``fa`` and ``fb`` share a word exactly when ``max(fa, fb)`` is at
-   most MAX_ORDER-2 and their pages agree above bit ``MAX_ORDER+4``. The
-   younger free's probes then come after the older free's updates.
+1. An allocation fires only when no free in X1 or X2 has an order at or
+   below ``read_top``, the highest order that the allocation's plan reads.
+   A free in X3 does not hold it. The free's depth is known by then, and the
+   issue unit plans from the counts and capacities that the free leaves
+   behind. The free's updates reach the maps in that same cycle, one cycle
+   before the allocation's pops.
+2. Frees fire back to back. A free in X2 whose probes were presented one
+   cycle after an older free's probes can miss only that free's X3 updates,
+   which reach the maps in the younger free's X2. The coalescing engine
+   applies them to its probe answers: a buddy that the older free inserts
+   counts as free, and one that it removes as not free. A free two or more
+   cycles behind presents its probes in or after the older free's X3 and
+   needs no patch.
 3. An allocation fires only when every map it pops from will hold enough
    queue entries in X1. The issue unit takes the registered queue count,
-   subtracts the pops of the allocation in X1 and adds its tail inserts.
-4. Nothing fires while a map or the order table raises ``o_busy``. A unit
+   subtracts the pops of the allocation in X1, adds its tail inserts, and
+   counts a buddy removed in X3 as gone from the queue.
+4. A busy map holds only the operations that touch it. An allocation
+   touches the maps from its order to ``read_top``, a plan that does not fit
+   touches nothing, and a free touches every map from its order up. A map
    that keeps ``o_busy`` low absorbs every micro-op of the following four
-   cycles.
+   cycles. The order table never holds an operation in the engine. The
+   front end holds allocations at the port while the table's ``o_busy`` is
+   high, and the mark buffer keeps a reserve for every allocation that can
+   still be accepted once ``o_busy`` was seen low (see the front end). A
+   free adds no mark, so it is never held for the table.
+
+Here is rule 2 at work. Pages 1 and 3 are free at order 0, pages 0 and 2 are
+live at order 0 and the order-2 block at page 4 is live. Free A of page 0
+merges with page 1 and stops at order 1, because its order-1 buddy (pages 2
+and 3) is not free. It removes page 1 at order 0 and inserts block 0 at
+order 1 in its X3. Free B of page 2 probes page 3 at order 0, block 0 at
+order 1 and block 1 at order 2.
+
+- Back to back, B probes in A's X2, so map 1 answers that block 0 is not
+  free. In B's X2, A's insert of block 0 at order 1 matches B's order-1
+  probe and the engine patches the answer to free. B removes page 3 and
+  block 0 at order 1 and inserts block 0 at order 2, which is pages 0 to 3,
+  as a free of page 0 and then of page 2 must leave.
+- One cycle apart, B probes in A's X3, so the map already answers free for
+  block 0 at order 1, and there is nothing to patch.
 
 A check arriving at the order table in the same cycle as a mark is younger
 than the mark, because the mark comes from the X2 stage of an older
 allocation. A free's probe in X1 sees every pop and tail of an allocation that
 fired one cycle earlier, because those were applied at the end of that
-allocation's X1.
+allocation's X1. An allocation in X1 and a free in X3 never share an order,
+because the allocation fired while the free was in X2 only if the free's
+order is above ``read_top``.
 
 Allocation plan
 ---------------
@@ -625,45 +660,170 @@ Coalescing engine (``tkv_coalesce``)
 
 ``tkv_coalesce`` takes a fired free into X1 and sends the check and the buddy
 probes, ``((page >> m) ^ 1)`` at every order ``m`` from the free's order to
-MAX_ORDER-2. In X2 the merge depth ``d`` is the first order whose buddy is
-not free, or MAX_ORDER-1. In X3 a passed check removes the buddy at every
-order from the free's order to ``d-1``, inserts ``page >> d`` at order ``d``,
-reports the count change and writes ``ST_OK``. A failed check changes nothing
-and writes its status and an error record.
+MAX_ORDER-2. In X2 the probe answers are patched with the X3 updates of the
+free one stage ahead (rule 2), and the merge depth ``d`` is the first order
+whose buddy is not free, or MAX_ORDER-1. In X3 a passed check removes the
+buddy at every order from the free's order to ``d-1``, inserts ``page >> d`` at
+order ``d``, reports the count change and writes ``ST_OK``. The count change
+(``merge_t``) carries the removed and inserted orders as masks, so the issue
+unit does not decode them. A failed check changes nothing and writes its
+status and an error record.
 
 Issue unit (``tkv_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The issue unit holds the exact free count of every order and the capacity of
-every order in its own blocks, saturated at 16. It pops the issue queue,
-applies the wait rules and fires one operation per cycle. A fired plan
-changes the counts in IS, a coalesced free in its X3, and the initializer
-with every block it emits.
+every order in its own blocks, saturated at 16. It plans the operation at the
+head of the issue queue, applies the wait rules and fires one operation per
+cycle. An allocation fires only when its plan reads the counts that every
+older operation leaves behind, so we fold two changes into the planner's
+inputs that the count registers do not hold yet:
 
-The capacities are computed from the registered counts, so they lag the
-counts by one cycle. An allocation waits one cycle when the count change of
-the cycle before could have moved the capacity of an order that it reads. A
-second copy saturated at 32 shows when an allocation in X1 cannot have pulled
-a capacity below 16, so most allocations never see this wait. A stale
-capacity can only cost a cycle, never a wrong plan, and an assertion checks
-every fired plan against the exact capacity.
+- the allocation in X1, whose count change is applied from its X1 registers
+  one cycle after it fired, so the plan of this cycle never feeds a count
+  register;
+- the free in X3, whose count change and capacity increase come from the
+  coalescing engine in the same cycle.
+
+These two never touch the same order. The planner reads counts saturated at
+17, which is all it needs to tell a batch of 16 apart. We keep a registered
+copy of every count saturated at 49. Corrected by an allocation, which takes
+at most 16 blocks per order, the copy is still exact up to 33, which the
+capacity update needs. For an order that the allocation in X1 leaves alone,
+the planner's input is one of three registered levels (count-1, count, count+1,
+each saturated at 17), chosen by the merge masks, so no adder sits in front of
+the planner there.
+
+``cap_r`` holds the capacity of the counts after every change up to the cycle
+before, except the allocation in X1. The planner adds the X3 merge, which
+raises the capacity of every order up to the freed one by ``2^(order-m)`` and
+of the orders above it, up to the depth, by one. An allocation waits one cycle
+when the allocation in X1 could have moved the capacity of an order that it
+reads. A second copy of the capacities, saturated at 32, shows when it
+cannot have, so most allocations never see this wait. At the X1
+allocation's own order ``k1`` and above it takes at most 16 of each order's
+capacity, so a copy of 32 there still leaves 16. Below ``k1`` it takes
+``N1 * 2^(k1-m)`` order-``m`` blocks, which can be far more than 16, so
+there we use the copy at ``k1``. Every order-``k1`` block is ``2^(k1-m)``
+order-``m`` blocks, so 16 left at ``k1`` means at least 16 below it. For
+example, with 8 free blocks at order 0 and 4 at order 3, a BATCH of 4 at
+order 3 in X1 and a BATCH of 16 at order 0 at the head, the copy at order 0
+reads 32 but the one at order 3 reads 4, so the batch waits a cycle, then
+sees a capacity of 8 and answers ``ST_NO_SPACE``. A stale capacity can only
+cost a cycle, never a wrong plan. Assertions check
+every fired plan's counts and capacities against values computed from the
+exact counts.
+
+A map's refill walker can take a leaf word only in a cycle ``T`` with no
+probe of that map in ``T`` or ``T-2``, and an order-0 free probes every map up
+to MAX_ORDER-2. Frees fired back to back could therefore keep a map from
+refilling for as long as they last, while an allocation waits at the port
+for that map. The front end reports the maps that the allocation holding
+the allocation turn waits for (``o_short``), and the issue unit registers
+them. Once five frees that probe such a map have fired while it waits, no
+free that probes it fires in the next three cycles. A free fired in cycle
+``c`` probes in ``c+1``, so a bubble over the fires of ``c`` to ``c+2``
+leaves ``c+3`` free of probes in it and two cycles before. Every map that a
+held allocation waits for thus gets a take cycle in every eight cycles at
+least, and a free is held by a bubble for at most three cycles. The front end
+also stops accepting frees that reach such a map (see the front end), so the
+bubbles only matter for the few frees accepted before the allocation was
+held.
+
+For the front end's port hold the issue unit exports ``o_room``, the queue
+entries of every order after the allocation in X1 and the buddies removed in
+X3, and ``o_stocked``, set where the queue holds every free block of the
+order. ``i_clear`` comes from the initializer after the engine has drained on
+``CTRL.REINIT`` and zeroes the counts, capacities and stage valids, so the
+new pool is counted from zero.
 
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The front end grants one stream per cycle in round-robin order with a
-registered ready. A stream is eligible when it has a free response slot and
-the issue queue has room, both counted with the request accepted in the
-current cycle, and it was not accepted in the current cycle. Requests with a
-decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``, ``ST_MISALIGNED``) are
-answered from the front end and never enter the engine. Each stream keeps
-RSP_SLOTS slots as a ring, so its responses leave in acceptance order. The
-room in the issue queue is counted without the pop of the current cycle, to
-keep the issue unit's fire decision off the ready path, which costs at most a
-cycle when the queue is nearly full. A slot write zeroes the pages at and
-beyond the response count. A single stream is accepted at most every other
-cycle, because its valid in the cycle of an acceptance may still belong to
-the request just taken.
+registered ready. A stream is eligible when its request would not have to
+wait inside the engine, when it has a free response slot and when the issue
+queue has room, all counted with the request accepted in the current cycle.
+Requests with a decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``,
+``ST_MISALIGNED``) are answered from the front end and never enter the
+engine. Each stream keeps RSP_SLOTS slots as a ring, so its responses leave
+in acceptance order. The room in the issue queue is counted without the pop of
+the current cycle, to keep the issue unit's fire decision off the ready path,
+which costs at most a cycle when the queue is nearly full.
+
+A request is held at the port in these cases:
+
+- any request that enters the engine, while a map at or above its order is
+  busy;
+- an ALLOC or BATCH that enters the engine, while the order table is busy;
+- a FREE, while the allocation that holds the allocation turn is held for
+  too few entries at an order where the free could remove a buddy (from the
+  free's order to MAX_ORDER-2);
+- an ALLOC or BATCH of ``N`` blocks at order ``k`` while some order ``j`` at
+  or above ``k`` has fewer spare queue entries than the request could take
+  there, ``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above, unless
+  that queue holds every free block of its order.
+
+Spare entries are the issue unit's ``o_room`` less the claims of accepted
+requests. Every allocation claims its worst-case need at every order when it
+is pushed into the issue queue and gives the claim back when it fires. Every
+free claims one entry at each order from its own to MAX_ORDER-2, one for each
+buddy that it can remove, and keeps the claim until the end of its X2,
+because from X3 on the issue unit's room counts a removed buddy as gone. The
+claims are empty whenever the issue queue and the frees in X1 and X2 are. For
+example, two order-0 allocations in the issue queue and a queue of 3 entries
+at order 0 leave one spare entry, so a third ALLOC of order 0 is granted and
+a BATCH of 2 at order 0 is held until the walker refills. With a FREE of
+order 0 accepted as well, the third ALLOC is held too, because the free may
+remove the last entry as its buddy.
+
+While frees keep coming, their claims alone can keep the room at an order
+below what a batch needs, even with a full queue. Sixteen entries are never
+spare at order 0 while any free of order 0 is in the issue queue or in X1 or
+X2, so a BATCH of 16 at order 0 would wait for as long as a burst of order-0
+frees lasts. The front end therefore holds every FREE that could remove a
+buddy at an order where the allocation holding the turn is short, until that
+allocation is accepted. The claims of the frees already accepted drain as
+they pass X2, and no new probes of that map arrive, so the walker can refill
+it.
+
+The order table's ``o_busy`` is taken into the grant in the cycle it is seen.
+If it is low in cycle ``t``, a request granted in ``t`` is accepted in
+``t+1``, so the allocations that can still hand marks to the table are the
+ones in X2, X1 and IS in ``t``, the one fired in ``t+1`` and the four in the
+issue queue at the end of ``t+1``. The mark buffer takes eight marks from the
+last cycle in which ``o_busy`` was low, which covers them. A registered copy
+of ``o_busy`` in the front end would add a ninth.
+
+Holding is fair. ALLOC and BATCH requests, including those with a decode
+error, take turns in a round-robin order of their own, kept by a turn pointer
+that moves past every stream granted an allocation. Only the first stream from
+the pointer that presents an allocation can be granted one. If its request is
+held, or its slots are all taken by responses still in flight, every other
+allocation waits behind it, while FREEs of other streams still go. Every other
+stream can take its turn at most once before the pointer reaches a waiting
+stream, so at most NUM_STREAMS-1 allocations of other streams are accepted in
+front of it, which an assertion checks. A stream whose slots are all taken
+while its oldest response is valid and not taken loses its turn, so its own
+backpressure never stalls the others. The assertion stops counting for a
+request once that has happened, until the request is accepted.
+
+A stream accepted in the current cycle keeps its ready for the next cycle when
+no other stream is requesting, so a lone stream can be accepted back to back.
+Its next request is not known yet, so this repeated grant also requires that
+nothing is busy and that every order either has 16 spare entries after the
+accepted request or holds every free block in its queue. Sixteen entries are
+the most that any next request can take at one order, so a request accepted
+on a repeated grant never waits inside for the walker. An accepted
+allocation claims an entry at every order from its own up, and a free at
+every order it probes, so the repeat is given only where those orders are
+stocked. In most pools some order is not, and a lone stream is then
+accepted every other cycle. With RSP_SLOTS of 2 a
+lone stream is still limited by its slots. A slot is taken for the ALLOC
+latency of 4 cycles plus the cycle in which the response is taken, so two
+slots carry at most two requests every five cycles.
+
+Response entries at and beyond the response count read as zero.
 
 Initializer (``tkv_init``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
