@@ -239,23 +239,23 @@ Third review
        free of X, or a drain of X's word, in that cycle still sees X in the
        entry.
      - High
-     - TBD_T1
-     - TBD_T1C
+     - None needed. A take-out is already seen by a lookup and a drain in its own cycle, so the design handled all three timings when they were run. Two assertions now check that no block is both in the mark buffer and set in its table.
+     - Order table unit test ``order_table_take_out_races``, assertions ``a_hit_not_in_ram`` and ``a_drain_not_in_ram``
    * - T2
      - The order table's busy held accepted requests inside the engine. Four
        batches of 16 scattered blocks fill the mark buffer, and a request
        accepted just before busy rose waits until the drain catches up, about
        32 cycles for an allocation and 33 for a free.
      - High
-     - TBD_T2
-     - TBD_T2C
+     - The mark buffer keeps a reserve of eight marks after a cycle with ``o_busy`` low. Allocations are held at the port while the table is busy, nothing is held inside the engine for it, and frees are never held for it, because a check adds no entry.
+     - Order table unit test ``order_table_batches_after_busy_low``, ``test_batch_heavy_throughput`` and ``test_frees_behind_batch`` (latencies checked)
    * - T3
      - A repeated grant to a lone stream admits a batch of 16 right after a
        batch of 15, and the second waits inside for the walker, about 25
        cycles.
      - High
-     - TBD_T3
-     - TBD_T3C
+     - A lone stream keeps its ready only when every order's queue can still give a full batch or holds every free block of its order.
+     - ``test_batch_heavy_throughput`` and ``test_random_mixed`` on the one-stream builds (latencies checked). ``test_lone_stream_back_to_back`` still expects back-to-back acceptance and is a listed miss.
    * - T4
      - A walker take protects only the cycle of its read. A remove or probe
        that arrives in the cycle the word loads into staging could miss it.
@@ -298,15 +298,15 @@ Third review
        allocation accepted right after it waits for the walker, 6 cycles
        later than in an idle engine.
      - Medium
-     - TBD_T8
-     - TBD_T8C
+     - Every accepted free claims one queue entry at each order it probes until its merge is known, so the port sees the buddy remove ahead of time. A free is also held at the port while the allocation holding the turn waits for entries that the free could take away.
+     - ``test_full_pool_free_then_alloc`` (delay checked against 4), ``test_batch_not_starved``
    * - T9
      - Sustained frees starve every walker. A walker take needs a cycle with no
        probe of its map, and an order-0 free probes every map but the top one,
        so frees on three streams in every cycle keep short queues short and
        the allocations held for them wait for the whole burst.
      - Medium
-     - TBD_T9
+     - The issue unit leaves a bubble. After five frees that probe a map that the allocation holding the turn waits for, no such free fires for three cycles, which gives the walker a take cycle in every eight. The effect of the bubble on the walker is not yet shown by a test.
      - Free map unit test ``test_walker_under_probes`` (no refill in 200
        cycles with a probe in every cycle)
    * - T10
@@ -315,8 +315,8 @@ Third review
        of 4 at order 3 in X1 and a batch of 16 at order 0 behind it, the
        second fitted on the stale capacity of 40.
      - Medium
-     - TBD_T10
-     - TBD_T10C
+     - None needed. Below the order of the allocation in X1, the wait already uses the copy saturated at 32 at that allocation's own order, so the batch waits a cycle and is answered NO_SPACE. The plan text was wrong and is corrected.
+     - ``fired_cap_is_current`` and ``fits_matches_capacity`` in the issue unit, in every simulation. The directed case was run once outside the suite and is not part of it.
    * - T11
      - The fairness exception for a stream that does not take its own
        responses was in the plan only, so a testbench written from the
