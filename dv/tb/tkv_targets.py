@@ -51,19 +51,14 @@ class KnownMiss:
 # rule of the specification anywhere in the test.
 ANY = "*"
 
-REFILL = "a batch right behind a batch at one order can wait for the refill walker or the mark buffer"
 ONE_STREAM = "one stream with two response slots is bound by its slots, and one request per two cycles needs RSP_SLOTS 3"
-MIXED_LOAD = "batch-heavy traffic fills the order table's mark buffer and frees run over 2*MAX_ORDER+8"
 
 KNOWN_MISSES = list(
     KnownMiss(*row)
     for row in (
-        (ANY, ANY, "batch latency behind batch", REFILL),
-        ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.63 cycles per request)"),
+        ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.64 cycles per request)"),
         ("test_alternating_alloc_free", "small", "accepted per cycle", ONE_STREAM + " (0.335)"),
         ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.84 cycles per request)"),
-        ("test_lone_stream_back_to_back", "small", "cycles per request", ONE_STREAM + " (2.98 cycles per request)"),
-        ("test_batch_heavy_throughput", "chain", "free latency", MIXED_LOAD + " (23 cycles)"),
         (
             "test_lone_stream_back_to_back",
             ANY,
