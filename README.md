@@ -160,7 +160,9 @@ not been synthesized again on the final RTL.
   figure of the final RTL is -877.1 ps from an input and -703.5 ps between
   registers at 2^14 pages (`make synth-pnr`), through the front end's port
   holds and allocation turns. The issue unit also plans and fires an
-  allocation in one cycle, about 2.3 ns in a synthesis of the unit alone.
+  allocation in one cycle, and alone it missed by 642 ps from the
+  initializer's block input to the allocation fire
+  (`make synth-unit-tkv_issue`, on an earlier commit of the same rework).
 - The 2^14-page build is about five times the 40,000 cells that place and
   route can take whole, so place and route will go unit by unit at 2^14
   pages. `make pnr` is not set up and has not been run, and neither has the
