@@ -179,6 +179,9 @@ not been synthesized again on the final RTL.
   consecutive cycles. The specification now keeps a lone stream's ready only
   when every order's queue can still give a full batch, which the test's pools
   never have, so it is a listed miss on the mid, small, chain and edge builds.
+- The fixes made for the third review (free claims and holds at the port,
+  the walker bubble, the repeat-grant rule and the reserve of the mark
+  buffer) have not yet had a review of their own.
 - The coverage, formal and mutant targets are not set up, although every unit
   now runs at the top level.
 - The walker bubble that keeps sustained frees from starving a refill is not
