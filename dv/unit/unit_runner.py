@@ -46,3 +46,29 @@ def report(name, total, failed):
         return 1
     print(f"{name} unit tests: all {total} passed")
     return 0
+
+
+def run_main(name, here, sources, toplevel, test_module, log_name=None):
+    """Run one unit's tests as its runner script does, and return the exit code.
+
+    BUILD_DIR sets the build folder, REUSE_BUILD skips the rebuild and TESTCASE
+    picks one test. A log file that the tests write into the build folder is
+    printed after the run.
+    """
+    build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "unit" / name))
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / log_name if log_name else None
+    if log is not None:
+        log.unlink(missing_ok=True)
+    total, failed = run_unit(
+        here,
+        sources,
+        toplevel,
+        test_module,
+        build_dir,
+        always=os.environ.get("REUSE_BUILD") is None,
+        testcase=os.environ.get("TESTCASE") or None,
+    )
+    if log is not None and log.exists():
+        print(log.read_text(), end="")
+    return report(name, total, failed)

@@ -1,13 +1,12 @@
 """Builds the storage harness in Verilator and runs its cocotb tests."""
 
-import os
 import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 
-from unit_runner import ROOT, report, run_unit  # noqa: E402
+from unit_runner import run_main  # noqa: E402
 
 # Only the modules under test, so that this test does not depend on other units
 SOURCES = [
@@ -22,9 +21,7 @@ SOURCES = [
 
 
 def main():
-    build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "unit" / "bank_ram"))
-    total, failed = run_unit(HERE, SOURCES, "tb_storage", "test_storage", build_dir)
-    return report("bank_ram", total, failed)
+    return run_main("bank_ram", HERE, SOURCES, "tb_storage", "test_storage")
 
 
 if __name__ == "__main__":

@@ -1,13 +1,12 @@
 """Builds the free map harness in Verilator and runs its cocotb tests."""
 
-import os
 import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 
-from unit_runner import ROOT, report, run_unit  # noqa: E402
+from unit_runner import run_main  # noqa: E402
 
 SOURCES = [
     "tkv_pkg.sv",
@@ -24,22 +23,7 @@ SOURCES = [
 
 
 def main():
-    build_dir = Path(os.environ.get("BUILD_DIR", ROOT / "build" / "unit" / "free_map"))
-    build_dir.mkdir(parents=True, exist_ok=True)
-    refill = build_dir / "refill_cycles.txt"
-    refill.unlink(missing_ok=True)
-    total, failed = run_unit(
-        HERE,
-        SOURCES,
-        "tb_free_map",
-        "test_free_map",
-        build_dir,
-        always=os.environ.get("REUSE_BUILD") is None,
-        testcase=os.environ.get("TESTCASE") or None,
-    )
-    if refill.exists():
-        print(refill.read_text(), end="")
-    return report("free_map", total, failed)
+    return run_main("free_map", HERE, SOURCES, "tb_free_map", "test_free_map", log_name="refill_cycles.txt")
 
 
 if __name__ == "__main__":

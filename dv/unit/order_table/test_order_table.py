@@ -511,19 +511,12 @@ async def order_table_random(dut):
     assert not missing, f"cover points never hit: {missing}"
 
 
-@cocotb.test()
-async def order_table_free_burst(dut):
-    """Back-to-back passed frees of one order, each in its own even word, while
-    the marks are already in the RAM. Every free writes its word back in the
-    cycle of the next free's read, which a table RAM must take without raising
-    o_busy."""
+async def start_bench(dut, seed: int) -> Bench:
     num_pages = int(os.environ["TB_NUM_PAGES"])
     max_order = int(os.environ["TB_MAX_ORDER"])
-    order = 1
-    traffic = Traffic(random.Random(2), num_pages, max_order)
+    traffic = Traffic(random.Random(seed), num_pages, max_order)
     traffic.random_fill = False
     bench = Bench(dut, traffic)
-
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
     dut.i_rst_n.value = 0
     bench.drive(None)
@@ -533,8 +526,21 @@ async def order_table_free_burst(dut):
     dut.i_rst_n.value = 1
     await bench.step(generate=False, clear=True)
     await bench.wait_until("o_busy", 0, 4 * num_pages)
+    return bench
 
-    # Even words only, which keeps a banked table on one bank
+
+@cocotb.test()
+async def order_table_free_burst(dut):
+    """Back-to-back passed frees of one order, each in its own even word, while
+    the marks are already in the RAM. Every free writes its word back in the
+    cycle of the next free's read, which a table RAM must take without raising
+    o_busy."""
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    order = 1
+    bench = await start_bench(dut, 2)
+    traffic = bench.traffic
+
+    # One block in every even word
     words = (num_pages >> order) // 64
     blocks = [64 * word for word in range(0, words, 2)][:BATCH_MAX]
     for _ in range(2):
@@ -557,24 +563,6 @@ async def order_table_free_burst(dut):
     assert not bench.failures, f"{len(bench.failures)} failures"
     assert bench.cover["status_OK"] == 2 * len(blocks)
 
-
-
-async def start_bench(dut, seed: int) -> Bench:
-    num_pages = int(os.environ["TB_NUM_PAGES"])
-    max_order = int(os.environ["TB_MAX_ORDER"])
-    traffic = Traffic(random.Random(seed), num_pages, max_order)
-    traffic.random_fill = False
-    bench = Bench(dut, traffic)
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-    dut.i_rst_n.value = 0
-    bench.drive(None)
-    for _ in range(5):
-        await RisingEdge(dut.i_clk)
-    await FallingEdge(dut.i_clk)
-    dut.i_rst_n.value = 1
-    await bench.step(generate=False, clear=True)
-    await bench.wait_until("o_busy", 0, 4 * num_pages)
-    return bench
 
 
 async def run_slots(bench: Bench, slots: list[Slot]) -> list[Slot]:
