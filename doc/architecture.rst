@@ -740,90 +740,296 @@ new pool is counted from zero.
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The front end grants one stream per cycle in round-robin order with a
-registered ready. A stream is eligible when its request would not have to
-wait inside the engine, when it has a free response slot and when the issue
-queue has room, all counted with the request accepted in the current cycle.
-Requests with a decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``,
-``ST_MISALIGNED``) are answered from the front end and never enter the
-engine. Each stream keeps RSP_SLOTS slots as a ring, so its responses leave
-in acceptance order. The room in the issue queue is counted without the pop of
-the current cycle, to keep the issue unit's fire decision off the ready path,
-which costs at most a cycle when the queue is nearly full.
+The front end grants at most one stream per cycle with a registered ready, so
+a request granted in cycle ``g`` is accepted in ``g+1``. Requests with a
+decode error (``ST_BAD_REQUEST``, ``ST_BAD_RANGE``, ``ST_MISALIGNED``) are
+answered from the front end and never enter the engine. Each stream keeps
+RSP_SLOTS slots as a ring, so its responses leave in acceptance order.
 
-A request is held at the port in these cases:
+The per-stream holds, the turn owner, its wait mask and the free-starve test
+read registers only, so no path runs from ``i_req_valid`` through the
+accepted request's claim and the spare room into the arbiter. The grant of a
+cycle never depends on that cycle's acceptance through the claim arithmetic:
+the request accepted in cycle ``t`` was present at the port in ``t-1``, so
+its claim is already in a register in ``t``. Only the two lone-stream grants
+below read ``i_req_valid`` and a short decode of the payload.
 
-- any request that enters the engine, while a map at or above its order is
-  busy;
-- an ALLOC or BATCH that enters the engine, while the order table is busy;
-- a FREE, while the allocation that holds the allocation turn is held for
-  too few entries at an order where the free could remove a buddy (from the
-  free's order to MAX_ORDER-2);
-- an ALLOC or BATCH of ``N`` blocks at order ``k`` while some order ``j`` at
-  or above ``k`` has fewer spare queue entries than the request could take
-  there, ``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above, unless
-  that queue holds every free block of its order.
+Registered state
+^^^^^^^^^^^^^^^^
 
-Spare entries are the issue unit's ``o_room`` less the claims of accepted
-requests. Every allocation claims its worst-case need at every order when it
-is pushed into the issue queue and gives the claim back when it fires. Every
-free claims one entry at each order from its own to MAX_ORDER-2, one for each
-buddy that it can remove, and keeps the claim until the end of its X2,
-because from X3 on the issue unit's room counts a removed buddy as gone. The
-claims are empty whenever the issue queue and the frees in X1 and X2 are. For
-example, two order-0 allocations in the issue queue and a queue of 3 entries
-at order 0 leave one spare entry, so a third ALLOC of order 0 is granted and
-a BATCH of 2 at order 0 is held until the walker refills. With a FREE of
-order 0 accepted as well, the third ALLOC is held too, because the free may
-remove the last entry as its buddy.
+``dec_r[s]``
+  The decode of stream ``s``'s payload of the previous cycle: its need at
+  every order (``need_of``, 5 bits per order), whether it takes the
+  allocation turn (ALLOC or BATCH, with or without a decode error), whether
+  it enters the engine, and the masks of the orders it touches and of the
+  orders where it can remove a buddy. It is loaded in every cycle.
+``known_r[s]``
+  ``i_req_valid[s]`` was high in the previous cycle and stream ``s`` was not
+  accepted in it. Because the payload holds while valid is high
+  (``interface.rst``), ``known_r[s]`` implies that the request is still
+  valid and that ``dec_r[s]`` is its decode. Reset clears it.
+``claim_r[j]``
+  Queue entries at order ``j`` claimed by accepted requests, as today, but an
+  allocation's claim is released two cycles after its pop instead of one (a
+  registered copy of the popped need), and a free's claim is released at the
+  end of its X3 instead of X2. Both follow the room register below by one
+  cycle, and both keep ``i_op_pop`` off the claim adders.
+``spare_r[j]``
+  ``o_room[j]`` of the issue unit less the claims after this cycle's changes,
+  ``o_room - claim_nxt``, registered. It includes the request accepted in the
+  cycle before.
+``stocked_r[j]``
+  ``o_stocked[j]`` of the issue unit, registered.
+``wait_r``
+  The orders that the allocation holding the turn waited for in the previous
+  cycle: its short mask (``o_short``) and the busy maps it touches, ORed
+  into the register for as long as the same request holds the turn, and
+  cleared when it is accepted or loses the turn. The free-starve test reads
+  it. ``o_short`` to the issue unit stays the current short mask.
+``stalled_r[s]``
+  Stream ``s``'s oldest response was valid and not taken in the previous
+  cycle, which the turn rule reads instead of ``i_rsp_ready``.
+``outstanding_r[s]``
+  As today. The slot test no longer adds the release of the current cycle,
+  so a slot that is freed in ``t`` is granted from ``t+1``.
 
-While frees keep coming, their claims alone can keep the room at an order
-below what a batch needs, even with a full queue. Sixteen entries are never
-spare at order 0 while any free of order 0 is in the issue queue or in X1 or
-X2, so a BATCH of 16 at order 0 would wait for as long as a burst of order-0
-frees lasts. The front end therefore holds every FREE that could remove a
-buddy at an order where the allocation holding the turn is short, until that
-allocation is accepted. The claims of the frees already accepted drain as
-they pass X2, and no new probes of that map arrive, so the walker can refill
-it.
+The order table's ``o_busy`` and the maps' ``o_busy`` are register outputs
+and are read as they are.
 
-The order table's ``o_busy`` is taken into the grant in the cycle it is seen.
-If it is low in cycle ``t``, a request granted in ``t`` is accepted in
-``t+1``, so the allocations that can still hand marks to the table are the
-ones in X2, X1 and IS in ``t``, the one fired in ``t+1`` and the four in the
-issue queue at the end of ``t+1``. The mark buffer takes eight marks from the
-last cycle in which ``o_busy`` was low, which covers them. A registered copy
-of ``o_busy`` in the front end would add a ninth.
+The hold of a cycle ``t``
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Holding is fair. ALLOC and BATCH requests, including those with a decode
-error, take turns in a round-robin order of their own, kept by a turn pointer
-that moves past every stream granted an allocation. Only the first stream from
-the pointer that presents an allocation can be granted one. If its request is
-held, or its slots are all taken by responses still in flight, every other
-allocation waits behind it, while FREEs of other streams still go. Every other
-stream can take its turn at most once before the pointer reaches a waiting
-stream, so at most NUM_STREAMS-1 allocations of other streams are accepted in
-front of it, which an assertion checks. A stream whose slots are all taken
-while its oldest response is valid and not taken loses its turn, so its own
-backpressure never stalls the others. The assertion stops counting for a
-request once that has happened, until the request is accepted.
+The request in acceptance is the one of the stream with ``ready_r`` and
+``i_accept_en``. Its claim ``acc_claim[j]`` is ``dec_r`` of that stream
+(one-hot select, registers only), or, after a repeat grant, ``dec_r`` of the
+repeat-accepted stream one cycle later (see below). The room left at order
+``j`` is ``spare_r[j] - acc_claim[j]``. For every stream ``s`` with
+``known_r[s]``:
 
-A stream accepted in the current cycle keeps its ready for the next cycle when
-no other stream is requesting, so a lone stream can be accepted back to back.
-Its next request is not known yet, so this repeated grant also requires that
-nothing is busy and that every order either has 16 spare entries after the
-accepted request or holds every free block in its queue. Sixteen entries are
-the most that any next request can take at one order, so a request accepted
-on a repeated grant never waits inside for the walker. An accepted
-allocation claims an entry at every order from its own up, and a free at
-every order it probes, so the repeat is given only where those orders are
-stocked. In most pools some order is not, and a lone stream is then
-accepted every other cycle. With RSP_SLOTS of 2 a
-lone stream is still limited by its slots. A slot is taken for the ALLOC
-latency of 4 cycles plus the cycle in which the response is taken, so two
-slots carry at most two requests every five cycles.
+- ``short[s][j]``: ``need[s][j] != 0``, ``!stocked_r[j]`` and the need is
+  above the room left;
+- ``hold[s]``: the request enters the engine and a map it touches is busy,
+  or it takes the turn and the order table is busy, or ``short[s]`` is not
+  zero, or it is a FREE that can remove a buddy (and so probes) at an order
+  of ``wait_r``;
+- the turn owner is the first stream from ``alloc_turn_r`` with
+  ``known_r``, the turn flag of ``dec_r`` and a free slot or no stalled
+  response (``stalled_r``). Only it may be granted an allocation. Its
+  ``short`` is ``o_short`` of this cycle, which the issue unit registers, and
+  with its busy maps it is registered as ``wait_r``.
 
-Response entries at and beyond the response count read as zero.
+A stream is eligible when it is known, not held, has a free slot and its turn
+rule allows it, and the issue queue has room (counted without the pop and
+with the request in acceptance assumed accepted). The round-robin
+arbiter picks one. If the spare room needs a shorter
+path, ``spare_r`` less each stream's own need can be registered per stream
+instead, at ten subtractors per stream.
+
+A new request is therefore decoded in the cycle in which it appears and is
+granted at the earliest in the next, so it is accepted two cycles after its
+valid rises instead of one. Two exceptions keep a lone stream fast, both only
+while no other stream's ``i_req_valid`` is high, so no waiting stream is
+passed and the fairness rule does not apply:
+
+- *Lone fresh grant.* A stream that is valid, not known and alone is granted
+  in the cycle its valid rises if no claim is in acceptance in that cycle
+  (``acc_claim`` is zero), its slot and the queue room allow it, no map at or
+  above its order is busy, the table is not busy for an allocation, a FREE
+  can remove no buddy at an order of ``wait_r``, and its block count is at
+  most ``fit[order]``. ``fit`` is, per order ``k``,
+  the largest batch at ``k`` whose need fits ``spare_r`` (or a stocked
+  queue) at every order at or above ``k``, saturated at 16, computed from
+  registers. Only the op decode, the order mux and a 5-bit compare see the
+  fresh payload. An allocation granted so moves the turn pointer. The
+  accepted request's claim is ``dec_r`` in its acceptance cycle, like any
+  other.
+- *Repeat grant.* A stream accepted in ``t`` on a grant that was not a
+  repeat keeps its ready for ``t+1`` while no other stream is valid, nothing
+  is busy and every order has 16 spare entries after the accepted request or
+  is stocked. Sixteen entries are the most any request takes at one order,
+  so the unknown next request cannot wait inside for the walker. The cycle
+  ``t+1`` that accepts it grants nothing, because its claim is not known
+  yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
+  decode: it is ``acc_claim`` of ``t+2`` and joins ``claim_r`` at the end of
+  ``t+2``. If the stream did not present a request in ``t+1``, nothing is
+  charged. A repeat is never repeated.
+
+A lone stream therefore takes one request every two cycles on fresh grants,
+and two every three cycles where repeats are given.
+
+Cycles added
+^^^^^^^^^^^^
+
+All of them lie before acceptance, so the front end adds nothing to the
+latency bounds, which count from acceptance:
+
+- a request that rises while another stream is valid waits one cycle more
+  for its decode (two cycles from valid to acceptance);
+- a refill or an insert that ends a hold is seen one cycle later
+  (``spare_r``, ``stocked_r``), and so is an allocation's take, whose claim
+  is kept one cycle longer;
+- a freed response slot is used one cycle later, so a request holds its slot
+  for its latency plus two cycles;
+- a held allocation's frees stay held one cycle longer after it leaves
+  (``wait_r``), and a stream that stalls its responses loses its turn one
+  cycle later;
+- after a repeat the next grant waits one cycle.
+
+The delay of an allocation by a free and the free latency are set in the
+issue unit and the engines. The aggregate throughput is checked against the
+slot turnaround above in ``interface.rst``.
+
+Staleness of the hold inputs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The inputs are at most one cycle old. A stale input may only hold a request
+longer, with the two exceptions marked below, which carry a bound.
+
+==================  ========  ===============================================
+Input               Age       Why it is safe
+==================  ========  ===============================================
+``dec_r``           exact     The payload holds while valid is high
+``acc_claim``       exact     The accepted request was present a cycle before
+``claim_r``         exact     Charged at acceptance, released only once the
+                              room register counts the take or the remove
+``spare_r`` (room)  1 cycle   Room falls only by takes of allocations and by
+                              buddy removes in X3. Both are still claimed
+                              until the cycle after the room shows them, so
+                              ``spare_r`` is never above the true spare.
+                              Refills and inserts show a cycle late, which
+                              only holds a request a cycle longer
+``stocked_r``       1 cycle   Falls only when a free's X3 insert at that
+                              order goes to the bitmap. That free is older
+                              than the request, and today's unregistered bit
+                              misses it in the same way while the free is in
+                              the issue queue, X1 or X2. (a)
+``wait_r``          1 cycle   A free granted in the cycle in which the turn
+                              owner starts to wait gets in. (b)
+``stalled_r``       1 cycle   The turn passes one cycle later. Other streams
+                              wait one more cycle, no request waits inside
+map, table busy     exact     Register outputs
+slot count          1 cycle   A freed slot is used a cycle later
+==================  ========  ===============================================
+
+(a) An allocation admitted on a stocked order can need one block more than
+the queue then holds only when older frees inserted into the bitmap of a full
+queue. It then waits inside for one refill of that order, as it can today.
+(b) At most one free per order that the turn owner starts to wait for is
+accepted that probes that order. Its claim drains by its X3 and its evictions
+by the map's drain, so it delays the turn owner by its free latency and one
+drain at most, which the port-hold bound in ``interface.rst`` covers. Once an
+order is in ``wait_r`` it stays there until the owner is accepted, so no
+later free probes it.
+
+Example
+^^^^^^^
+
+Stream 0 presents an ALLOC of order 0 in cycle 10, stream 1 a FREE of order
+0 in cycle 10, order 0 has 2 spare entries and is not stocked, and the turn
+pointer is at stream 0.
+
+=====  ==================================================================
+Cycle  What happens
+=====  ==================================================================
+10     Both valid, neither known, two streams valid so no lone grant.
+       ``dec_r`` loads both decodes
+11     Both known. Stream 0 owns the turn, need 1 against 2 spare, not
+       held. The free is not held (``wait_r`` is 0). Round robin grants
+       stream 0
+12     Stream 0 accepted, ``acc_claim[0]`` is 1. The free, which checks
+       no room, is granted (it will claim 1 at orders 0 to MAX_ORDER-2)
+13     Free accepted. ``spare_r[0]`` now counts the ALLOC's claim; stream 0
+       presents a BATCH of 2 at order 0 (valid since 13)
+14     Batch known: spare 2 - 1 (ALLOC) - 1 (free) = 0, short at order 0.
+       It owns the turn, ``o_short`` bit 0 is set. A FREE of order 0 on
+       stream 1 presented in 14 is known in 15 and held by ``wait_r``
+       from then on
+...    The ALLOC fires (its claim leaves two cycles after the pop), the free
+       passes X3, the walker refills, and the batch is granted in the
+       first cycle in which ``spare_r`` shows 2, and accepted in the next
+=====  ==================================================================
+
+Free claims and free holds
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every allocation claims its worst-case need at every order at acceptance
+(``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above) and gives it back
+two cycles after it is popped. Every free claims one entry at each order from
+its own to MAX_ORDER-2, one for each buddy it can remove, and gives it back
+at the end of its X3, when ``spare_r`` starts counting the removes through
+``o_room``. The claims are empty whenever the issue queue, the popped-need
+register and the frees in X1 to X3 are. ``CLAIM_W`` covers four queued
+batches, one popped batch, one batch in acceptance and three frees
+(6 * 16 + 3 = 99, seven bits).
+
+While frees keep coming their claims alone can keep a batch short, so a FREE
+that can remove a buddy at an order in ``wait_r`` is held until the turn
+owner is accepted. The same holds a free off a busy map that the owner
+waits for, so the map drains without new probes or evictions. Already accepted frees drain by their X3, no new probes of
+that map arrive, and the walker refills it. A FREE never waits for the order
+table, because a check adds no mark.
+
+Fairness
+^^^^^^^^
+
+ALLOC and BATCH requests, with or without a decode error, take turns in a
+round-robin order of their own. The turn pointer moves past every stream
+granted an allocation. Only the turn owner can be granted one, so a held
+owner holds every other allocation while FREEs of other streams still go.
+Every other stream takes its turn at most once before the pointer reaches a
+waiting stream, so from the cycle after the waiting stream first presents
+(when it becomes known) until its acceptance at most NUM_STREAMS-1
+allocations of other streams are accepted. An acceptance in the first cycle
+was granted before the request was seen and is not counted. The assertion
+starts counting one cycle after valid rises. A stream whose oldest response
+was valid and not taken in the previous cycle loses its turn.
+
+The mark buffer's reserve
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The table's ``o_busy`` is read unregistered. If it is low in ``t``, the
+allocations that can still hand marks to the table from ``t`` on are: the
+ones in X2, X1 and the fire stage in ``t``; at most four in the issue queue
+and in acceptance together (the queue-room rule keeps their sum at four);
+and the one granted in ``t``. That is eight today. With the issue unit's
+plan stage it is nine if the plan stage holds an operation that has left the
+issue queue, and eight if it plans the head in place. A registered copy of
+``o_busy`` would add one more. **Requirement on the order table:**
+``MARK_RESERVE`` of 9 (``MB_DEPTH`` 11) unless the issue unit confirms that
+its plan stage does not pop.
+
+Requirements on the issue unit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- ``o_room`` counts the take of an allocation popped in cycle ``c`` from
+  ``c+1`` on and the removes of a free in its X3, as today. If the plan stage
+  moves the take one cycle later, the two release delays above grow by the
+  same amount (one parameter, ``POP_TO_X1``).
+- ``o_room`` and ``o_stocked`` come from registers through at most the
+  current adder and compare; the front end registers them.
+- ``o_short`` is registered by the issue unit as today (``hungry_r``), and
+  the walker bubble keeps its rule.
+
+Response slots (``tkv_rsp_slots``)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Only the split engine writes pages. The page registers of a slot have that
+one writer and are loaded on its write with a nonzero count; the decode and
+merge writers reach only the status and the count. Each slot keeps one bit,
+``pages_r``, set by a page load and cleared by any other write. The head
+select of the pages uses ``head == j && pages_r[j]`` as its one-hot term, so
+a response without pages reads zero without masking each entry by the count.
+Entries at and beyond the count are zero because the split engine selects
+nothing for them (``tkv_split_engine``). The per-entry count compare and the
+three-writer AND-OR on 320 page bits per slot go away; what remains per
+stream is a load enable per slot and one AND-OR over the slots per page bit.
+``make synth-hier-pnr`` reports the cells of ``tkv_rsp_slots``.
+
+The default of RSP_SLOTS follows NUM_STREAMS (``interface.rst``,
+Performance), up to 6 slots for one stream, so ``TKV_SLOT_W`` grows to 3 and
+the range of RSP_SLOTS to 1 to 8. A one-stream build keeps more slots but
+has no other stream's rings, so its slot flops stay below those of the
+eight-stream default.
 
 Initializer (``tkv_init``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -23,8 +23,10 @@ MAX_ORDER        10         Number of orders, 4 to 10. Orders are
                             0 to MAX_ORDER-1
 NUM_STREAMS      8          Request and response channel pairs, 1 to 8
 TAG_W            8          Tag width, 1 to 16
-RSP_SLOTS        2          Responses that one stream can have outstanding,
-                            1 to 4
+RSP_SLOTS        6, 3, 2    Responses that one stream can have outstanding,
+                            1 to 8. The default follows NUM_STREAMS (6 for
+                            one stream, 3 for two, 2 from three on, see
+                            Performance)
 NUM_RSV          4          Reserved ranges, 1 to 8
 RSV_BASE         all 0      First page of each reserved range, 32 bits each
 RSV_COUNT        all 0      Pages in each reserved range, 32 bits each
@@ -78,8 +80,9 @@ Handshakes
 A request is accepted on a rising edge where ``i_req_valid`` and
 ``o_req_ready`` of its stream are both high. Once ``i_req_valid`` is raised it
 must stay high, with the payload unchanged, until the request is accepted.
-``o_req_ready`` comes from a register and may depend on ``i_req_valid`` of
-earlier cycles only. At most one request is accepted per cycle over all
+The block decodes the payload in the cycles before acceptance and relies on
+this. ``o_req_ready`` comes from a register and may depend on
+``i_req_valid`` and the payload of earlier cycles only. At most one request is accepted per cycle over all
 streams, so acceptance defines one total order of all requests.
 
 A response is taken on a rising edge where ``o_rsp_valid`` and
@@ -97,21 +100,51 @@ that could take a queued block away from an allocation that holds the turn
 unresolved, and to any request while internal buffers are full. A held
 request is not timed, because latency starts at acceptance.
 
-Holding is fair. Between the first cycle in which a stream presents an ALLOC
-or BATCH and the cycle that accepts it, at most NUM_STREAMS - 1 ALLOC or BATCH
-requests of other streams are accepted. A large batch therefore cannot be
+Holding is fair. Between the cycle after the first cycle in which a stream
+presents an ALLOC or BATCH and the cycle that accepts it, at most
+NUM_STREAMS - 1 ALLOC or BATCH requests of other streams are accepted. A
+request accepted in that first cycle was granted before the new request could
+be seen and is not counted. A large batch therefore cannot be
 starved by smaller allocations that keep emptying the queues. Cycles in which
 the waiting stream's oldest response is valid and not taken do not count,
 because other streams must not wait for a stream that holds back its own
 responses. The count starts again once that response is taken. FREEs of other
 streams can still be accepted in that time.
 
-The ready of a stream is registered, so it is decided before the stream's next
-request is seen. With one stream requesting, that stream keeps its ready after
-an acceptance only when any next request could go ahead, that is when every
+The ready of a stream is registered, and the block decides it from the
+payload of the cycle before. A request that rises while another stream is
+valid is therefore accepted two cycles after its valid rises at the
+earliest. A request of a stream that is alone (no other ``i_req_valid``
+high) can be accepted in the cycle after its valid rises, when it needs no
+more queue entries than are spare. A lone stream also keeps its ready after
+an acceptance when any next request could go ahead, that is when every
 order's queue can still give a full batch or holds every free block of its
-order. Otherwise its next request is accepted one cycle later. In either case
-a lone stream is never held for another stream.
+order, and the request accepted on such a repeat is followed by a gap of one
+cycle. A lone stream is never held for another stream.
+
+A request that holds the allocation turn (it is the first ALLOC or BATCH from
+the turn pointer) is accepted at most ``H`` cycles after it takes the turn,
+not counting cycles in which its stream's oldest response is valid and not
+taken::
+
+   H = 3 + (NUM_STREAMS - 1) + sum over e of (L_old + W_e) + t * (L_old + 176)
+
+``L_old = max(20, 2*MAX_ORDER+8)`` is the longest latency bound of the
+requests accepted before it, which covers its own response slots and the
+claims of those requests. The sum runs over the orders ``e`` at which it
+waits, at most the orders from its own up, each counted once: ``W_e`` is
+``R``, the refill time of 16 blocks at that order for the pool's layout
+(``architecture.rst``, refill walker, for example 21 cycles at 2^20 pages
+with one free block in every leaf word), when it waits for a refill there,
+and 16 when it waits for the free map of that order to drain. ``t`` is 1
+when it waits for the order table, whose mark buffer of at most 11 entries
+of 16 words drains one word per cycle. Once the block holds the request at an
+order it accepts no FREE that probes that order until the request is
+accepted, so no order comes back. ``3`` covers the registered inputs, the
+grant and one FREE granted in the cycle in which the wait starts, and
+``NUM_STREAMS - 1`` the FREEs of other streams that the arbiter may grant
+before it once it can go. A request that waits for nothing is accepted within
+``3 + (NUM_STREAMS - 1)`` cycles of taking the turn.
 
 Latency is counted in cycles from the rising edge that accepts a request to
 the first rising edge at which its response is valid. Response backpressure
@@ -260,13 +293,22 @@ Aggregate throughput               One accepted request every 2 cycles under
                                    with responses taken at once
 =================================  ==========================================
 
-The throughput bound is stated for the default RSP_SLOTS of 2. Because a
-request holds its slot from acceptance until its response is taken, a build
-with few streams and few slots is limited by latency instead. One stream with
-S slots can accept at most S requests per ALLOC latency plus one cycle. An
-ALLOC in an idle engine is answered after 4 cycles, so one stream needs
-RSP_SLOTS of 3 to reach one request every 2 cycles, and a one-stream build with
-2 slots stays below the bound.
+The throughput bound holds for the default RSP_SLOTS, which follows
+NUM_STREAMS::
+
+   RSP_SLOTS = max(2, ceil(6 / NUM_STREAMS))
+
+that is 6 slots for one stream, 3 for two and 2 from three streams on. A
+request holds its slot from acceptance until the cycle after its response is
+taken, which is its latency plus two cycles: 7 for an ALLOC in an idle engine
+(answered after 5 cycles), 8 for a FREE and up to 10 for an ALLOC delayed by
+a FREE. NUM_STREAMS streams with S slots each accept at most
+``NUM_STREAMS * S`` requests per 10 cycles in the worst mix, so
+``NUM_STREAMS * S >= 6`` keeps one request every 2 cycles with a margin. The
+port adds its own limit: one stream alone is accepted at most once every two
+cycles, or twice every three where repeats are given, and each of several
+streams at most once every three cycles. A build with fewer slots than the
+default is limited by latency instead.
 
 Registers
 ---------
