@@ -36,15 +36,26 @@ Block diagram
 Engine pipeline
 ---------------
 
-The stages are named after the cycle in which an operation occupies them,
-counting from the cycle in which the issue unit fires it (IS).
+The stages are named after the cycle in which an operation occupies them.
+An allocation is planned in PL, while it is the head of the issue queue, and
+moves into the issue unit's one-entry issue slot at the end of that cycle.
+It fires from the slot in IS with the plan registered in PL, so no plan
+arithmetic sits in front of the fire decision. A free needs no plan. It
+fires in IS straight from the head of the issue queue, in a cycle in which
+the slot is empty, so frees keep the timing they had before the plan stage
+was added.
 
 ========  ==============================  ========================================
 Stage     Allocation and batch            Free
 ========  ==============================  ========================================
-IS        Plan from the counts that       Fires unless a map it touches is busy
-          every older operation leaves,   or a walker bubble holds it
-          wait decision
+PL        Head of the issue queue, plan   --
+          from the counts that every
+          older operation leaves, moved
+          into the issue slot
+IS        In the slot. Fires when its     Head of the issue queue, slot empty.
+          registered plan is current and  Fires unless a map it touches is busy
+          no wait rule holds it, and is   or a walker bubble holds it
+          planned again otherwise
 X1        Queue pops and split tails in   Order-table check, buddy probes at every
           every map of the plan, count    order from the free's order to
           change                          MAX_ORDER-2
@@ -55,11 +66,13 @@ X3        --                              Buddy removes and merged insert, count
                                           change, response written to the slot
 ========  ==============================  ========================================
 
-An allocation accepted in cycle ``a`` fires in ``a+1`` at the earliest and its
-response is valid at the port in ``a+4``. A free is answered in ``a+5``. An
-allocation right behind a free at or below the orders it reads fires three
-cycles after the free, while the free is in X3, and is answered two cycles
-later than in an idle engine.
+An allocation accepted in cycle ``a`` is planned in ``a+1``, fires in
+``a+2`` at the earliest and its response is valid at the port in ``a+5``. A
+free accepted in ``a`` fires in ``a+1`` and is answered in ``a+5``. An
+allocation right behind a free at or below the orders it reads is planned
+again while the free is in X3 and fires one cycle later, four cycles after
+the free. It is answered two cycles later than in an idle engine, as before
+the plan stage, because the idle allocation pays the PL cycle as well.
 
 Ordering rules
 ~~~~~~~~~~~~~~
@@ -69,25 +82,31 @@ optional tail insert, or one probe) and one X3 update. The X3 update is older
 and is applied first. A probe presented in cycle ``c`` answers in ``c+1``
 whether the block is free after every micro-op presented up to and including
 cycle ``c``. The issue unit guarantees the following, so the maps and the order
-table need no global knowledge.
+table need no global knowledge. Every rule is evaluated in IS, on the plan
+registered in the slot.
 
-1. An allocation fires only when no free in X1 or X2 has an order at or
-   below ``read_top``, the highest order that the allocation's plan reads.
-   A free in X3 does not hold it. The free's depth is known by then, and the
-   issue unit plans from the counts and capacities that the free leaves
-   behind. The free's updates reach the maps in that same cycle, one cycle
-   before the allocation's pops.
+1. An allocation fires only when no free in X1, X2 or X3 has an order at or
+   below ``read_top``, the highest order that the registered plan reads.
+   While the free is in X1 or X2 its merge depth is unknown. In X3 the depth
+   is known, but the registered plan was made one cycle earlier without it,
+   so the allocation is planned again in that cycle, with the free's count
+   change and capacity increase folded in, and fires in the next one. The
+   free's updates reach the maps in its X3, two cycles before the
+   allocation's pops. A free above ``read_top`` holds nothing, because its
+   merge changes no count that the plan reads and only raises capacities.
 2. Frees fire back to back. A free in X2 whose probes were presented one
    cycle after an older free's probes can miss only that free's X3 updates,
    which reach the maps in the younger free's X2. The coalescing engine
    applies them to its probe answers: a buddy that the older free inserts
    counts as free, and one that it removes as not free. A free two or more
    cycles behind presents its probes in or after the older free's X3 and
-   needs no patch.
+   needs no patch. This holds only while every map keeps the probe contract
+   above, whatever its bank reads are staged into.
 3. An allocation fires only when every map it pops from will hold enough
-   queue entries in X1. The issue unit takes the registered queue count,
-   subtracts the pops of the allocation in X1, adds its tail inserts, and
-   counts a buddy removed in X3 as gone from the queue.
+   queue entries in X1. The issue unit compares the registered plan's takes
+   with the registered queue count, less the pops of the allocation in X1,
+   plus its tail inserts, and with a buddy removed in X3 counted as gone
+   from the queue.
 4. A busy map holds only the operations that touch it. An allocation
    touches the maps from its order to ``read_top``, a plan that does not fit
    touches nothing, and a free touches every map from its order up. A map
@@ -618,10 +637,12 @@ Split engine (``tkv_split_plan``, ``tkv_split_engine``)
 
 ``tkv_split_plan`` is combinational and builds a ``plan_t`` from the request,
 the exact counts and the saturated capacities. The issue unit instantiates
-it. ``tkv_split_engine`` takes the fired plan into X1, drives ``i_pop_n`` and
-``i_tail`` of every map, captures the popped entries, and in X2 hands the
-marks to the order table and writes the response. A plan that does not fit
-touches no map and answers ``ST_NO_SPACE``.
+it twice, once for the head of the issue queue and once for the allocation
+waiting in its issue slot, and registers the plan before the fire.
+``tkv_split_engine`` takes the fired plan into X1 from that register, drives
+``i_pop_n`` and ``i_tail`` of every map, captures the popped entries, and in
+X2 hands the marks to the order table and writes the response. A plan that
+does not fit touches no map and answers ``ST_NO_SPACE``.
 
 In X1 the popped entries are captured in order-``k`` numbering into 31
 positions: 16 blocks taken at ``k``, 8 at ``k+1``, 4 at ``k+2``, 2 at ``k+3``
@@ -673,46 +694,143 @@ Issue unit (``tkv_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The issue unit holds the exact free count of every order and the capacity of
-every order in its own blocks, saturated at 16. It plans the operation at the
-head of the issue queue, applies the wait rules and fires one operation per
-cycle. An allocation fires only when its plan reads the counts that every
-older operation leaves behind, so we fold two changes into the planner's
-inputs that the count registers do not hold yet:
+every order in its own blocks, saturated at 16. It plans every allocation one
+cycle ahead of its fire and fires at most one operation per cycle, in queue
+order. Planning and firing are two stages because together they do not fit
+in one cycle: the plan on counts corrected by the merge of the same cycle,
+followed by the queue, free and busy tests into ``o_op_pop``, missed the
+clock by 741 ps from the initializer's block input to ``o_op_pop`` in
+``make synth-unit-tkv_issue``, with a quarter of the period on every port.
 
-- the allocation in X1, whose count change is applied from its X1 registers
-  one cycle after it fired, so the plan of this cycle never feeds a count
-  register;
-- the free in X3, whose count change and capacity increase come from the
-  coalescing engine in the same cycle.
+PL and IS
+^^^^^^^^^
 
-These two never touch the same order. The planner reads counts saturated at
-17, which is all it needs to tell a batch of 16 apart. We keep a registered
-copy of every count saturated at 49. Corrected by an allocation, which takes
-at most 16 blocks per order, the copy is still exact up to 33, which the
-capacity update needs. For an order that the allocation in X1 leaves alone,
-the planner's input is one of three registered levels (count-1, count, count+1,
-each saturated at 17), chosen by the merge masks, so no adder sits in front of
-the planner there.
+In PL the lookahead planner plans the allocation at the head of the issue
+queue as if the allocation in the slot fired in this cycle. The head moves
+into the slot when the slot is empty or its allocation fires, and the
+lookahead plan is registered with it. An allocation that stays in the slot is
+planned again every cycle by a second planner, the refresh planner, on the
+counts of that cycle, and its registered plan is replaced by the new one. A
+free at the head of the queue fires from there, without a plan, when the
+slot is empty. Both planners are instances of ``tkv_split_plan``.
 
-``cap_r`` holds the capacity of the counts after every change up to the cycle
-before, except the allocation in X1. The planner adds the X3 merge, which
-raises the capacity of every order up to the freed one by ``2^(order-m)`` and
-of the orders above it, up to the depth, by one. An allocation waits one cycle
-when the allocation in X1 could have moved the capacity of an order that it
-reads. A second copy of the capacities, saturated at 32, shows when it
-cannot have, so most allocations never see this wait. At the X1
-allocation's own order ``k1`` and above it takes at most 16 of each order's
-capacity, so a copy of 32 there still leaves 16. Below ``k1`` it takes
-``N1 * 2^(k1-m)`` order-``m`` blocks, which can be far more than 16, so
-there we use the copy at ``k1``. Every order-``k1`` block is ``2^(k1-m)``
-order-``m`` blocks, so 16 left at ``k1`` means at least 16 below it. For
-example, with 8 free blocks at order 0 and 4 at order 3, a BATCH of 4 at
-order 3 in X1 and a BATCH of 16 at order 0 at the head, the copy at order 0
-reads 32 but the one at order 3 reads 4, so the batch waits a cycle, then
-sees a capacity of 8 and answers ``ST_NO_SPACE``. A stale capacity can only
-cost a cycle, never a wrong plan. Assertions check
-every fired plan's counts and capacities against values computed from the
-exact counts.
+=====================  ===================================================
+Slot register          Contents
+=====================  ===================================================
+``slot_valid_r``       The slot holds an allocation or batch
+``slot_op_r``          The operation, as popped from the issue queue
+``plan_r``             Its plan, from the lookahead or the refresh planner
+``slot_tail_r``        Orders that receive a split tail of the plan
+``slot_delta_r``       Count change of every order, tails less takes
+``slot_mask_r``        Orders the plan reads, from the order to ``read_top``
+``slot_stale_r``       The capacity that the plan read may be stale
+=====================  ===================================================
+
+The tail mask and the count changes are worked out in PL from the planner's
+output, so the correction that the next lookahead plan needs and the X1
+registers of the split engine both come from registers.
+
+=====================  ===================================================
+Signal                 Value
+=====================  ===================================================
+``alloc_go``           ``slot_valid_r``, engine open, plan current, rules 1,
+                       3 and 4 met
+``free_go``            Head is a free, slot empty, engine open, no busy map
+                       from its order up, no walker bubble
+``alloc_load``         Head is an allocation, engine open, and the slot is
+                       empty or ``alloc_go``
+``o_op_pop``           ``free_go`` or ``alloc_load``
+``o_alloc_fire``       ``alloc_go``
+``o_free_fire``        ``free_go``
+``o_fire_op``          ``slot_op_r`` on an allocation, the head on a free
+``o_fire_plan``        ``plan_r``
+=====================  ===================================================
+
+Every input of these terms is a register, a registered output of another
+unit or the head of the issue queue, so the fire decision and ``o_op_pop``
+are a few levels of logic. ``o_fire_plan`` is a register output, which also
+shortens the split engine's X1 paths.
+
+Counts seen by the planners
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The count registers take every change one cycle late, as before: the
+allocation's change from its X1 registers, and the merge from the coalescing
+engine's X3. Nothing that a plan computes feeds a count register. The
+planners fold in the changes that the registers do not hold yet.
+
+=====================  ===========================  ======================
+Change not yet in the  Refresh planner (slot)       Lookahead planner
+count registers                                     (head)
+=====================  ===========================  ======================
+Merge of the free in   Folded in                    Folded in
+X3
+Allocation in X1       Folded in                    Folded in
+Allocation in the      --                           Folded in, from
+slot, firing now                                    ``slot_delta_r``
+=====================  ===========================  ======================
+
+A plan read by an allocation that fires never misses a merge or an
+allocation in a count it reads. The merge in X3 never shares an order with
+either allocation, so the three-level trick still keeps the adder off every
+order that no allocation touches. For an order that the allocation in X1 or
+the one in the slot touches, the lookahead planner adds both changes to the
+registered copy. The copy saturates at 65. The capacity update applies only
+the allocation in X1, after which the copy is still exact up to 49, which the
+wider capacity copy below needs, and after both allocations it is exact up
+to 33, well above the 17 that a planner reads. If this three-term sum
+misses timing, the lookahead planner drops the slot's change and marks its
+plan stale whenever ``slot_mask_r`` meets the orders the head reads, which
+costs one cycle between two allocations that share an order.
+
+``cap_r`` holds the capacity of the counts after every change up to the
+cycle before, except the allocation in X1. The planners add the X3 merge,
+which raises the capacity of every order up to the freed one by
+``2^(order-m)`` and of the orders above it, up to the depth, by one. The
+allocations in X1 and, for the lookahead planner, in the slot can lower a
+capacity that the plan reads. The wide copy of the capacities now saturates
+at 48. For an order ``m`` the capacity cannot have moved below 16 when the
+wide copy at ``max(m, k1, k2)`` reads 48, where ``k1`` and ``k2`` are the
+orders of the two allocations. Each takes at most 16 blocks at that order,
+so 16 are left there, and every block there is ``2^(max-m)`` blocks of
+order ``m``. Otherwise ``slot_stale_r`` is set with the plan. With a single
+allocation this is the test used before. For example, with 8 free blocks at
+order 0 and 4 at order 3, a BATCH of 4 at order 3 in the slot and a BATCH of
+16 at order 0 at the head, the wide copy at order 3 reads 4. The batch at the
+head moves into the slot with ``slot_stale_r`` set. In the next cycle the
+first batch is in X1, so the refresh plan is stale as well, and in the cycle
+after that the refresh planner sees a capacity of 8 and the batch answers
+``ST_NO_SPACE``. A stale capacity can cost two cycles, one more than before
+the plan stage, but never a wrong plan.
+
+The initializer's block is registered at the issue unit's input and counted
+one cycle later than before, which takes ``i_init_blk`` off the planner's
+path. The engine stays closed for two cycles after the last block instead of
+one, which costs nothing because the initializer runs alone.
+
+Keeping the registered plan current
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A plan registered in cycle ``t-1`` is fired in ``t``. Only two things can
+change what it read in between, and the slot checks both in ``t``:
+
+- the merge of a free that was in X2 in ``t-1`` and is in X3 in ``t``. The
+  plan is stale when that free's order is at or below ``plan_r.read_top``,
+  which rule 1 states together with the frees in X1 and X2. A free above
+  ``read_top`` leaves every count the plan read as it was.
+- an allocation that fired in ``t-1``. Only the slot fires allocations, and
+  the lookahead plan already counts the slot's allocation of ``t-1``, so
+  nothing is missed. Its capacity effect is covered by ``slot_stale_r``.
+
+Between PL and IS only the slot's own allocation can fire, because
+operations fire in queue order and a free never fires while the slot is
+full. When the check fails, the allocation stays in the slot, the refresh plan
+of ``t`` replaces ``plan_r``, and the allocation fires in ``t+1`` at the
+earliest. The refresh plan of ``t`` sees the merge of the free in X3, so the
+check fails at most once for every older free at or below ``read_top``.
+
+Walker bubbles
+^^^^^^^^^^^^^^
 
 A map's refill walker can take a leaf word only in a cycle ``T`` with no
 probe of that map in ``T`` or ``T-2``, and an order-0 free probes every map up
@@ -720,22 +838,160 @@ to MAX_ORDER-2. Frees fired back to back could therefore keep a map from
 refilling for as long as they last, while an allocation waits at the port
 for that map. The front end reports the maps that the allocation holding
 the allocation turn waits for (``o_short``), and the issue unit registers
-them. Once five frees that probe such a map have fired while it waits, no
-free that probes it fires in the next three cycles. A free fired in cycle
-``c`` probes in ``c+1``, so a bubble over the fires of ``c`` to ``c+2``
-leaves ``c+3`` free of probes in it and two cycles before. Every map that a
-held allocation waits for thus gets a take cycle in every eight cycles at
-least, and a free is held by a bubble for at most three cycles. The front end
-also stops accepting frees that reach such a map (see the front end), so the
-bubbles only matter for the few frees accepted before the allocation was
+them (``hungry_r``). A free probes a hungry map when the map's order is at or
+above the free's order and below MAX_ORDER-1. The issue unit counts the
+frees that fire while they probe a hungry map (``starve_r``), and after the
+fifth one it holds every free that probes a hungry map for the next three
+cycles (``bubble_r``). The count restarts when no map is hungry or a bubble
+runs.
+
+A free fired in cycle ``c`` probes in ``c+1``, so a bubble over the fires of
+``c`` to ``c+2`` leaves ``c+3`` free of probes in it and two cycles before.
+Every map that a held allocation waits for thus gets a take cycle in every
+eight cycles at least, and a free is held by a bubble for at most three
+cycles. The plan stage changes none of this, because frees still fire from
+the head of the issue queue and the bubble counts their fires. A free behind
+an allocation in the slot is held by the slot, not by the bubble. The front
+end also stops accepting frees that reach such a map (see the front end), so
+the bubbles only matter for the few frees accepted before the allocation was
 held.
 
-For the front end's port hold the issue unit exports ``o_room``, the queue
-entries of every order after the allocation in X1 and the buddies removed in
-X3, and ``o_stocked``, set where the queue holds every free block of the
-order. ``i_clear`` comes from the initializer after the engine has drained on
-``CTRL.REINIT`` and zeroes the counts, capacities and stage valids, so the
-new pool is counted from zero.
+What the front end sees
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``o_op_pop`` pops a free when it fires, as before, and an allocation when it
+moves into the slot, normally one cycle before it fires and earlier when it
+waits there. Up to five operations are therefore past the port and not yet
+fired, four in the issue queue and one in the slot. ``o_op_pop`` now comes
+from registers and the queue head through a few levels of logic. For the
+front end's port hold the issue unit exports ``o_room``, the queue entries of
+every order after the allocation in X1 and the buddies removed in X3, and
+``o_stocked``, set where the queue holds every free block of the order.
+``i_clear`` comes from the initializer after the engine has drained on
+``CTRL.REINIT`` and zeroes the counts, capacities, the slot and the stage
+valids, so the new pool is counted from zero. ``o_idle`` stays low while the
+slot holds an allocation, so the drain waits for it to fire.
+
+Requirements on other units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- The front end gives an allocation's queue claim back when the allocation
+  fires (``o_alloc_fire`` with ``o_fire_op``), not when it is popped, and
+  counts the slot with the issue queue wherever it relies on the claims being
+  empty. A free's claim is unchanged, because a free is popped when it fires.
+- The mark buffer's reserve covers one more allocation. Once ``o_busy`` was
+  low in ``t``, marks can still come from X2, X1 and the slot in ``t``, the
+  slot in ``t+1``, the allocation moved into the slot in ``t+1`` and the four
+  in the issue queue at the end of ``t+1``, which is nine.
+- Every free map gives ``o_queue_count`` and ``o_busy`` from registers, keeps
+  the probe contract of the ordering rules with staged bank reads, and shows
+  a merged insert that enters the queue in X3 in ``o_queue_count`` in the
+  next cycle.
+- The order table returns the check status in X2, and the coalescing engine
+  gives ``merge_t`` straight from its X3 registers. If a free's X2 moved
+  later, the free budget below loses that many cycles and rule 1 holds
+  allocations that much longer.
+
+Example: a free, then an allocation that needs its merged block
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Page 1 is the only free block, at order 0, and page 0 is live at order 0.
+The front end accepts a FREE of page 0 in cycle 0 and an ALLOC of order 1 in
+cycle 1. The free merges with page 1 and stops at order 1, because pages 2
+and 3 are not free.
+
+=====  ==========================================  ==========================
+Cycle  ALLOC of order 1                            FREE of page 0
+=====  ==========================================  ==========================
+1      Accepted                                    IS, fires from the head
+2      PL, order 1 empty, no fit, ``read_top`` 9,  X1, check and probes
+       moved into the slot
+3      IS, free in X2 at order 0: waits,           X2, depth 1
+       refresh still sees no fit
+4      IS, free in X3: plan stale, waits. Refresh  X3, page 1 removed, block
+       sees order-1 count 1, fits, ``take[1]`` 1,  0 inserted at order 1,
+       ``read_top`` 1                              count change
+5      IS, fires, block 0 in the order-1 queue     Response valid
+6      X1, pops block 0
+7      X2, pages 0 and 1, response written
+8      Response valid, 7 cycles after acceptance
+=====  ==========================================  ==========================
+
+In an idle engine the same ALLOC would be answered in 5 cycles, so the free
+delays it by 2.
+
+Example: allocation and free alternating at one order
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The issue queue holds ALLOC, FREE, ALLOC, FREE, all at order 0, with plenty of
+free blocks at order 0. Every free's order is at or below the ``read_top`` of
+the next allocation, so rule 1 holds every allocation until the free ahead of
+it has left X3.
+
+=====  ==========  ==========  ====  ====  ====  ======
+Cycle  Queue head  Slot        X1    X2    X3    Fires
+=====  ==========  ==========  ====  ====  ====  ======
+0      F1          A1          --    --    --    A1
+1      F1          --          A1    --    --    F1
+2      A2 (PL)     --          F1    A1    --    --
+3      F2          A2, waits   --    F1    --    --
+4      F2          A2, stale   --    --    F1    --
+5      F2          A2          --    --    --    A2
+6      F2          --          A2    --    --    F2
+7      A3 (PL)     --          F2    A2    --    --
+=====  ==========  ==========  ====  ====  ====  ======
+
+A3 fires in cycle 10, so the pair takes five cycles, one more than before the
+plan stage. This is the tightest pattern for throughput, and it gives 0.4
+operations per cycle if the queue presents it without a break (see the
+budgets).
+
+Budgets
+^^^^^^^
+
+The figures in the second column come from ``make test`` on the RTL before
+the plan stage (default build unless named). The third column is worked out
+from the stages above and has not been measured.
+
+=================================  =============  =================  ===========
+Bound                              Before         Added cycles       Expected
+=================================  =============  =================  ===========
+Allocation and batch, 20 cycles    14             1 (PL), 1 more on  15 to 18
+from acceptance                                   a stale capacity,
+                                                  and 1 for each
+                                                  allocation ahead
+                                                  of it that waits
+                                                  for an older
+                                                  free, at most 2
+Free, 2*MAX_ORDER+8                13 of 28,      0 on the free's    14 to 15
+                                   13 of 16 at    own path, 1 for    of 28, 14
+                                   MAX_ORDER 4    each allocation    to 15 of 16
+                                                  ahead of it, at
+                                                  most 2
+Delay of an allocation by a free,  3 (mid,        0, the idle        3
+4 cycles                           small, chain)  allocation pays
+                                                  PL as well
+One accepted request per 2         1.26 to 1.59   1 per allocation   below 2
+cycles in aggregate                cycles per     held by an older
+                                   request        free
+Alternating allocate and free,     0.701, 0.622   1 per pair         0.61, 0.52
+0.5 per cycle                      (mid)                             (mid)
+=================================  =============  =================  ===========
+
+An allocation that enters an empty slot pays the PL cycle, and every request
+behind it fires one cycle later with it. Between a request and the port
+there are at most two such allocations, in the slot and in the issue queue,
+each behind a free. The free budget at MAX_ORDER 4 keeps one cycle of
+margin at most. Allocations that follow allocations still fire back to back, because the
+lookahead plan counts the allocation in the slot. The alternating figure is
+the one at risk. The 8-stream test does not present strict alternation,
+because frees of other streams go while an allocation waits for its turn, so
+the issue queue sees runs. Runs of ``r`` allocations and ``r`` frees take
+``2r+2`` cycles before the plan stage and ``2r+3`` after it, and the measured
+0.701 and 0.622 correspond to runs of 2.3 and 1.6, which give the expected
+0.61 and 0.52. Strict alternation would give 0.4, below the bound. The small
+build, which is limited by its two response slots, loses one cycle per
+allocation as well and drops further below its listed figure.
 
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -919,3 +1175,22 @@ controls, the lag and value of AVAIL_m against a sum written from the table,
 threshold compares at 0, at the value and either side of it and above
 ``NUM_PAGES >> m``, the order, drops and saturation of the error log, and the
 interrupt and REINIT sequencing.
+
+Area by unit
+------------
+
+Cells of each unit without its submodules, from ``make synth-hier-pnr`` at
+2^14 pages and 8 streams, on the RTL before the plan stage and the staged
+bank reads. A unit with several instances is given with the sum over them.
+
+==========================  =========  ===========
+Unit                        Instances  Cells      
+==========================  =========  ===========
+``tkv_free_queue``          10         64,030
+``tkv_rsp_slots``           8          57,445
+``tkv_free_map``            10         42,624
+``tkv_mark_buffer``         1          21,257
+``tkv_free_pending``        10         19,478
+``tkv_bank_ram``            22         18,082
+``tkv_split_engine``        1          13,946
+==========================  =========  ===========
