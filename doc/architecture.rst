@@ -166,13 +166,30 @@ Storage (``tkv_bank_ram``, ``tkv_ram``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every leaf bitmap, summary level of more than one word and order table sits
-in a ``tkv_bank_ram`` of 64-bit words. A read presented in cycle ``t``
-returns in ``t+1`` the word as it is after every write of cycle ``t``, so a read-modify-write can read a word in the
-cycle in which the previous change of the same word is written. ``o_rd_data``
-is only defined in the cycle after a read. ``i_clear`` zeroes every word, and
-no read or write may arrive in the clear cycle or while ``o_busy`` is high
-from it. Nothing relies on initial contents, because the initializer clears
-every RAM after reset.
+in a ``tkv_bank_ram`` of 64-bit words. The caller picks one of two read
+timings with the parameter ``LEAD``, and the wrapper picks the array mapping
+from the size.
+
+With ``LEAD`` 0 a read presented in cycle ``t`` returns in ``t+1`` the word
+as it is after every write of cycle ``t``, so a read-modify-write can read a
+word in the cycle in which the previous change of the same word is written.
+The summary levels use it at every size.
+
+With ``LEAD`` 2 the address is presented two cycles before the cycle that the
+read stands for, which we call its nominal cycle. A read presented in ``t``
+returns in ``t+3`` the word as it is after every write of cycle ``t+2``.
+Seen from the nominal cycle this is the ``LEAD`` 0 contract unchanged, and
+writes are still presented in the cycle in which they happen. Every leaf
+bitmap and order table uses ``LEAD`` 2 at every size, so the free maps and
+the order table behave the same in every build, and every CI build runs the
+logic that presents reads early, not only the full-size one.
+
+``o_rd_data`` is only defined in the cycle in which a read returns.
+``i_clear`` zeroes every word, and no read or write may arrive in the clear
+cycle or while ``o_busy`` is high from it. A ``LEAD`` 2 read still in
+flight when a clear starts returns an undefined word, which its unit drops
+because it is quiet during the clear. Nothing relies on initial contents,
+because the initializer clears every RAM after reset.
 
 =============  ====================================================================
 Port           Meaning
@@ -180,34 +197,36 @@ Port           Meaning
 ``i_clear``    Zero every word. No access in this cycle or while the clear runs
 ``o_busy``     Registered. A clear is running
 ``o_empty``    No clear is running, so the macro contents are final
-``i_rd_en``    Read ``i_rd_addr``, data in ``o_rd_data`` in the next cycle
+``i_rd_en``    Read ``i_rd_addr``, data in ``o_rd_data`` ``LEAD+1`` cycles later
 ``i_wr_en``    Write ``i_wr_data`` to ``i_wr_addr``
 =============  ====================================================================
 
-Every array in the allocator has one write port, and the wrapper picks one
-of two mappings from the array size. A flop array can also take a second
-write port (``WR_PORTS`` 2), where the higher port wins when both write one
-word, but no unit uses it. Lint and simulation reject a larger array with
-two write ports.
+Every array in the allocator has one write port. A flop array can also take
+a second write port (``WR_PORTS`` 2), where the higher port wins when both
+write one word, but no unit uses it. Lint and simulation reject a larger
+array with two write ports.
 
 ==================  ===========================  ================================
 Mapping             Used for                     Clear takes
 ==================  ===========================  ================================
 Flops               Up to 512 bits (8 words)     The clear cycle
-1R1W register file  Over 512 bits                ``min(DEPTH, M)`` cycles
+Register file       Up to 16 macros              ``min(DEPTH, M)`` cycles
+Grouped file        More than 16 macros          ``M + 1`` cycles
 ==================  ===========================  ================================
 
 Here ``M`` is the depth of one macro. A clear writes the same row of every
-macro in a grid at once.
+macro at once.
 
 Flops are written directly and read through a registered address, so the
 write of the read cycle is in the word when it is read out. The register file
-grid uses ``fakeregfile_64x64`` for up to 64 words and ``fakeregfile_128x64``
+uses ``fakeregfile_64x64`` for up to 64 words and ``fakeregfile_128x64``
 above, stacked behind a registered row select. Its read port and write port
 both work every cycle, so no write ever waits. The only hazard is a write to
 the word that is read in the same cycle, for which the macro returns the old
-word, and the wrapper keeps that write in a one-word bypass. Neither mapping
-can overflow, which is why ``o_busy`` only shows a clear.
+word, and the wrapper keeps that write in a one-word bypass. For ``LEAD`` 2
+both mappings first pass the read address and enable through two registers
+and then read as above, so the bypass still covers the nominal cycle.
+Neither mapping can overflow, which is why ``o_busy`` only shows a clear.
 
 Areas per bit, from the Liberty areas and the LEF sizes of the platform, set
 the thresholds. The flow places a 2 um halo around every macro.
@@ -228,7 +247,9 @@ about 0.55 um2 with its write and read multiplexers (``DFFHQNx1`` and two
 ``fakeregfile_64x64`` and one with its halo, and sixteen words (about 560 um2)
 above both. The single-port ``fakeram`` macros are therefore not used, and
 neither is ``fakeram7_2048x39``, because a pair stores 78 bits for every
-64-bit word.
+64-bit word. Sixteen ``fakeregfile_128x64`` with their halos cover about
+7,400 um2, a square of about 86 um, which a one-cycle select crosses easily,
+so grouping starts above 16 macros.
 
 Array mapping
 ^^^^^^^^^^^^^
@@ -277,6 +298,138 @@ wrapper. At 2^14 pages the design holds 6 ``fakeregfile_128x64`` and 6
 513 ``fakeregfile_128x64`` and 7 ``fakeregfile_64x64`` (``make
 elab-default``).
 
+At 2^20 pages the leaves and order tables of orders 0, 1 and 2 (128, 64 and
+32 macros) are grouped files of 8, 4 and 2 groups. Every other array, and
+every array of the smaller builds, is flops or a register file of at most 16
+macros. The summary levels keep ``LEAD`` 0 at every size, because the largest
+(256 words at order 0) is two macros.
+
+Grouped reads
+^^^^^^^^^^^^^
+
+At 2^20 pages the order-0 leaf is 128 macros, and a single address net to
+every read pin and a 128-to-1 select back would cross most of the die twice
+in one cycle. A grouped file splits the macros into groups of 16 and gives
+each group its own read address register, placed with the group, and its
+own read data register behind a 16-to-1 select. Only the group index and a
+64-bit word per group then travel across the array, and each in a cycle of
+its own. A grouped file always runs with ``LEAD`` 2.
+
+====================  ==========================================================
+Cycle                 Grouped file, read presented in ``t``
+====================  ==========================================================
+``t``                 Address and enable into the address register of the
+                      addressed group, word address into the forward chain
+``t+1``               The group's register drives its macros, which read at the
+                      end of the cycle
+``t+2`` (nominal)     16-to-1 select of the macro outputs into the group's data
+                      register
+``t+3``               Group select, then the forward word if a write hit,
+                      to ``o_rd_data``
+====================  ==========================================================
+
+Writes go through one central register of address, data and enable, and
+reach the macros one cycle after they are presented. After that register a
+write carries no logic, so the resizer can buffer its nets to all the
+macros. If the buffered figure shows these nets failing, the register is
+copied per group like the read address.
+
+A read presented in ``t`` therefore finds in the macro every write presented
+up to ``t-1``. The writes of ``t``, ``t+1`` and ``t+2`` are forwarded. The
+read carries a forward register and a hit bit down its stages. In each of
+those three cycles the presented write address is compared with the read's
+word address, and a match loads the write data and sets the hit. Writes are
+whole words, so the youngest match is the word. In ``t+3`` the hit selects
+the forward register over the group data. The compare and the forward
+register sit at the write port, away from the macros.
+
+The clear sweep uses the central write register like any write, so it takes
+one cycle more than a macro has words, and ``o_busy`` covers that cycle.
+
+The added registers of one grouped file are ``G`` read address registers of
+12 bits (7 address, 4 row, enable), ``G`` data registers of 64 bits, the
+write register of 79 bits, and three stages of 14 address, 64 forward and
+one hit bits, where ``G`` is the number of groups. That is about 920 flops
+at order 0 of 2^20 pages (8 groups), 620 at order 1 and 470 at order 2, or
+about 4,000 for the leaves and tables of orders 0 to 2 together.
+
+Here is a probe at 2^20 pages. The free of page 0xB1234 at order 0 probes its
+buddy, page 0xB1235, in leaf word 11,336 (bit 53). That word is address 72
+of macro 88, which is row 8 of group 5. The free fires in cycle 11 and its
+early read is presented in cycle 10.
+
+======  ===========================================  ===========================
+Cycle   Order-0 leaf                                 Free map
+======  ===========================================  ===========================
+10      Address 72 and row 8 into group 5's          Early read of the free that
+        register                                     fires in 11
+11      Macro 88 reads address 72                    --
+12      Its output into group 5's data register. A   Probe of block 0xB1235,
+        direct write of word 11,336 in this cycle    queue, staging and pending
+        loads the forward register                   lookups
+13      Group 5's word, or the forward word, to      ``o_probe_free`` from bit
+        ``o_rd_data``                                53
+======  ===========================================  ===========================
+
+Full-size timing
+^^^^^^^^^^^^^^^^
+
+Before placement no net carries a buffer, so an unbuffered full-size figure
+is not the timing result. In the stock flow the step that buffers
+high-fanout nets is the resizer step of placement (``3_4_place_resized``,
+``scripts/resize.tcl``), which runs ``repair_design`` after global placement.
+The floorplan step only sizes gates and removes buffers
+(``repair_timing -sequence unbuffer,sizeup,swap,vt_swap``, or
+``remove_buffers``). The full-size figure is taken with::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     WORK_HOME=$PWD/build/synth FLOW_VARIANT=default NUM_CORES=1 \
+     NUM_PAGES=1048576 MAX_ORDER=10 NUM_STREAMS=8 3_4_place_resized
+
+and timed from ``3_4_place_resized.odb`` after ``estimate_parasitics
+-placement``, at the same corner and SDC as ``make synth-default``. A make
+target (``synth-resized-default``) wraps both and writes the same table as
+``syn/report.tcl``. ``syn/config.mk`` has no floorplan settings yet
+(``CORE_UTILIZATION``, ``PLACE_DENSITY``), and the floorplan, macro
+placement of 520 macros and global placement of the full size have not been
+run here, so their run time is not known.
+
+Cost in cycles
+^^^^^^^^^^^^^^
+
+The engine keeps its view of the maps and the table: a probe or check in X1
+answers in X2, updates come in X3, and the walker takes one leaf word per
+cycle. What the staging adds is the early read in IS-1 (the cycle before
+IS, which is PL for an allocation) and a later start
+for the work that the maps and the table schedule themselves.
+
+=============================  ==============================================
+Where                          Added
+=============================  ==============================================
+Free into an empty issue       One cycle. Its early read needs a cycle in the
+queue                          queue, so it fires in ``a+2`` and is answered
+                               in ``a+6`` (bound ``2*MAX_ORDER+8``)
+Free behind another operation  None. It is in the queue in the cycle before
+                               its fire
+Allocation, delay by a free    None. Allocations read no leaf or table, and
+                               the free's answers stay in X2
+Back-to-back frees             None. The early read of the next free is
+                               presented in the cycle in which the head fires
+Walker refill                  Two cycles per walk, for the first take
+Pending buffer and mark drain  Two cycles before an idle buffer's first
+                               write, then one per cycle as before
+Clear                          One cycle per grouped file, so initialization
+                               takes one cycle more
+=============================  ==============================================
+
+The issue unit drives ``i_ahead`` (valid, page, order) in the cycle before
+every free fires: the head of the issue queue when the head stays, and the
+next entry when the head leaves in that cycle. It must never fire a free
+without that early read, and must not present one while a map that the free
+touches shows ``o_busy`` or a walker bubble holds the fire of the next
+cycle, because a held free that kept presenting would keep the port from
+the pending buffer and the walker that it waits for. An early read whose free is then held only costs the port a cycle.
+
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -292,6 +445,9 @@ Port                  Stage      Meaning
 ====================  =========  ==============================================
 ``o_queue_block``     any        Queue entries, ascending, registered
 ``o_queue_count``     any        Valid queue entries, registered
+``i_ahead``           IS-1       Page and order of the free that fires in the
+                                 next cycle. The map reads its probe word when
+                                 ``ORDER`` lies from that order to MAX_ORDER-2
 ``i_pop_n``           X1         Remove the first ``i_pop_n`` queue entries
 ``i_tail``            X1         Split tail, queued after the pop of the same
                                  cycle, which must empty the map
@@ -331,7 +487,8 @@ staged, the staged word is written back, in the first cycle without another
 leaf write, and found again later. A take starts only in a cycle without a
 probe or an update, two cycles after the last probe and with an empty
 pending buffer, so no bit operation on the taken word can fall between its
-read and its load.
+read and its load. These cycles are the nominal cycles of the leaf reads
+(see the leaf port below).
 
 Under back-to-back frees this decides how fast a map refills. An order-0
 free probes every map below the top, and an update comes two cycles after
@@ -364,6 +521,58 @@ reaches the leaf read address. An evicted block that waits
 there is still free state: a probe finds it, and a remove of it cancels the
 pending insert.
 
+Leaf port
+^^^^^^^^^
+
+The leaf RAM runs with ``LEAD`` 2, so every leaf read is presented in cycle
+``p``, two cycles before its nominal cycle ``c = p+2``, and the port is
+arbitrated in ``p``. Everything else in the map still works on the nominal
+cycle, so the rules above read as before with "a read in ``c``" meaning a
+read whose nominal cycle is ``c``.
+
+=======================  ===================  ========================================
+Client                   Presented in         Then
+=======================  ===================  ========================================
+Probe                    IS-1, from           Probe in X1 (nominal), answer in X2,
+                         ``i_ahead``          update in X3, all as before
+Take                     ``T-2``              Confirmed in ``T``, loaded in ``T+1``
+Read-modify-write        ``c-2``              Confirmed in ``c``, written in ``c+1``
+Direct write             --                   Written in X3 as before
+=======================  ===================  ========================================
+
+In ``p`` an early probe read comes first, then a take, then a
+read-modify-write, the same order as on the nominal cycle before the
+staging. A probe in ``c`` was an
+early read in ``p`` and a probe in ``c-2`` one in ``p-2``, so a proposal in
+``p`` already knows both. It does not know whether an update or a pending
+entry will arrive before ``c``, so in ``c`` a take or read-modify-write is
+confirmed under the full rules of the nominal cycle, and one that fails is
+dropped. A dropped proposal only costs the port cycle. An early read whose
+free does not fire is never followed by a probe, and it too only costs the
+cycle.
+
+The pending buffer keeps up to two entries in flight. In each cycle it
+proposes its lowest valid entry that is not in flight, so it still drains one
+entry per cycle. An in-flight entry stays in the buffer, is counted for
+``o_busy`` and is found by probes until its read-modify-write starts in ``c``.
+A remove that cancels a pending insert also drops that insert's proposal.
+Entries are single-bit operations, so dropping one out of order is harmless,
+and two in flight on one word chain through the RAM's forwarding.
+
+The walker also keeps up to two takes in flight and moves its level-1 cursor
+when it proposes. The insert check runs at the proposal and again in ``T``
+against every bitmap insert since the proposal. A dropped take drops the
+younger one in flight and restarts the walker from the top, as a speculative
+take that is not loaded does. The summary reads keep ``LEAD`` 0, so the
+walk down is unchanged and only the first take of a walk lands two cycles
+later.
+
+The issue unit's walker bubble keeps working. A take in ``T`` needs no probe
+in ``T`` or ``T-2``, that is no early read in ``T-2`` or ``T-4``, and the
+bubble that holds fires ``c`` to ``c+2`` also holds their early reads in
+``c-1`` to ``c+1``, which leaves the port free for a take proposed in
+``c+1``.
+
 Probe answers
 ^^^^^^^^^^^^^
 
@@ -390,7 +599,9 @@ The map checks each of these with an assertion.
 2. A tail comes only with a pop that empties the map. The plan puts tails
    only into orders that the allocation empties.
 3. An insert is of a block that is not free, and a remove of a block that is.
-4. No micro-op arrives during a clear.
+4. No micro-op and no ``i_ahead`` arrives during a clear.
+5. A probe in cycle ``c`` follows an ``i_ahead`` in ``c-2`` of the same
+   page and order. An ``i_ahead`` may come without a probe.
 
 An update whose word was not probed two cycles earlier is still correct, but
 it waits in the pending buffer. After reset the map must be cleared before
@@ -428,7 +639,8 @@ the queue is sorted and below every staged and pending block, that no block
 is both queued and staged, that no pending operation touches the staged word,
 and that a probed block is never both set in the bitmap and queued or staged.
 The bitmap itself is only seen through probe reads, so a block found there
-is also checked to lie above the last queue entry.
+is also checked to lie above the last queue entry. ``a_probe_after_ahead``
+checks rule 5, and ``a_one_leaf_writer`` also covers confirmed proposals.
 
 Refill walker and summary levels
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -505,8 +717,11 @@ One block in each level-1 word           not run (4 words)     22 (a) / 35
 (a) 2^14 pages have only four level-1 words at order 0, so this run has four
 blocks one per level-1 word followed by 12 one per leaf word.
 
-With one block per leaf word the walker takes one word per cycle, and the
-rest is the walk down from the top. With one block per level-1 word every
+These figures were measured before the leaf reads went to ``LEAD`` 2. We
+expect every one of them to grow by two cycles, the later first take, and
+both tests measure them again after the change. With one block per leaf word
+the walker takes one word per cycle, and the rest is the walk down from the
+top. With one block per level-1 word every
 block costs a walker read and a change read of level 1, and both use the one
 port of that level, so the refill runs at two cycles per block. Blocks in one
 leaf word come out of the staging one per cycle.
@@ -518,19 +733,51 @@ cycle, and a read beside a take is always at level 1. The walker testbench
 also keeps a shadow of the leaf words and asserts that every take is the
 lowest live leaf word at the time of the take.
 
+Queue and pending buffer widths
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A block of order ``m`` has ``log2(NUM_PAGES) - m`` bits, but the queue, the
+pending buffer and the map's compares keep every block at the 20 bits of
+``block_t`` in every build and order. A hierarchical synthesis cannot see
+that the upper bits are zero, and ``make synth-hier-pnr`` counts 64,030 cells
+for the ten queues and 19,478 for the ten pending buffers at 2^14 pages.
+``tkv_free_map`` therefore passes ``BLOCK_W`` to the queue and the pending
+buffer, which store, compare and shift blocks at that width, and narrows its
+own probe compare against the queue entries, the direct write block and the
+staged and taken word registers with them. The ports keep ``block_t``.
+``o_queue_block`` is zero-extended, and ``a_block_range`` checks that the
+upper bits of every incoming block are zero before they are dropped.
+
+``make synth-unit-tkv_free_queue`` gives 6,390 cells for 20-bit blocks. The
+same target, run on a scratch copy with ``block_t`` set to 14 and to 9 bits,
+gives 4,643 and 3,117 cells, which is about 300 cells per bit on top of
+about 450. For the widths 14 down to 5 of the 2^14-page build we expect about
+33,000 cells for the ten queues, and for 20 down to 11 at 2^20 pages about
+51,000. The pending buffer stores eight blocks and compares each with every
+new operation and probe, so we expect it to shrink in about the same
+proportion, but it has not been measured. The queue's valid mask also
+becomes a registered thermometer, updated with the count, in place of 16
+compares of the count. The queue keeps its behaviour and its timing (the
+unit run has 1,273 ps of slack between registers), because narrowing only
+shortens its compares.
+
 Order table (``tkv_order_table``, ``tkv_mark_buffer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The order table holds one allocated bit per block of every order, one
-``tkv_bank_ram`` per order. A mark carries up to 16 blocks of one order and
-waits in the mark buffer until its bits are written. A check reads the page's
-word at every order to which the page is aligned and looks up the mark
-buffer, including the mark of its own cycle, which is older. In the next
-cycle it decides its status from that one snapshot and, if the bit of its own
-order is set, clears it by writing the word back. A bit found in the mark
-buffer is taken out of its entry instead. The RAM bypass hands the write-back
-to a check of the same word in the cycle right behind, so two frees of one
-block can never both pass.
+``tkv_bank_ram`` with ``LEAD`` 2 per order. A mark carries up to 16 blocks of
+one order and waits in the mark buffer until its bits are written. The
+table reads the page's word at every order to which the page is aligned in
+IS-1, from ``i_ahead``, which makes X1 the nominal cycle of the reads. The
+check in X1 looks up the mark buffer, including the mark of its own cycle,
+which is older, and the drain stages described below. In X2 it decides its
+status from that one snapshot and, if the bit of its own order is set,
+clears it by writing the word back. A bit found in the mark buffer is taken
+out of its entry instead. The RAM's forwarding hands the write-back to a
+check of the same word in the cycle right behind, whose nominal cycle is the
+write's, so two frees of one block can never both pass. A check in X1
+follows an ``i_ahead`` of the same page and order in IS-1, and
+``a_check_after_ahead`` checks it.
 
 Deciding every order from one snapshot matters when checks meet. Take a live
 order-2 block at page 64 and a check of (64, order 0) followed one cycle
@@ -544,74 +791,117 @@ snapshot. The unit test ``order_table_live_block_other_order`` runs both
 cases with the older mark in the RAM, in the mark buffer and in the cycle of
 the first check.
 
-The mark buffer is a FIFO of ten entries. Its head drains one table word
-per cycle: the word of its lowest remaining block, with every block of the
-entry in that word merged into one read-modify-write. A drain takes the read
-port of its table only in a cycle in which no check reads that table. The
-write follows one cycle later on the write port, which a check's write-back
-never needs in the same cycle, because that check would have blocked the
-drain's read.
+The mark buffer is a FIFO of ``MARK_RESERVE + 2`` entries. Its head drains
+one table word per cycle: the word of its lowest remaining block, with
+every block of the entry in that word merged into one read-modify-write. A
+drain is proposed in cycle ``p`` only to a table that no early check read
+takes in ``p``. Its blocks leave the entry in ``p``, after the take-out of
+a check of that cycle, and move into the drain stages, which hold the order,
+the word and the 64 bits in the cycles ``p+1``, ``p+2`` and ``p+3``. The
+table reads the word with nominal cycle ``p+2`` and writes it in ``p+3``,
+OR'ed with the bits of the last stage. No check's write-back meets that
+write on the write port, because the check would have been read in ``p``
+and blocked the proposal.
+Since blocks leave the entry at the proposal, one-word marks still drain one
+per cycle and the next entry is proposed in the cycle after.
+
+A check in X1 looks up the stages of ``p+1`` and ``p+2`` like entries: the word of the
+stage's order is compared with the stage word and the bit tested. A block
+proposed in the check's own cycle is still found in its entry, one proposed
+one or two cycles earlier in a drain stage, and one proposed three or more
+cycles earlier in the RAM, whose nominal read sees the drain write of that
+cycle. A block is thus in exactly one of the three places at every check.
 
 ``o_busy`` is registered and rises once more than two entries will be in
 use. If it is low in cycle ``t``, the table takes the marks of cycle ``t``
-and of the cycles after it, up to eight marks in all, however many words
-each one holds and whatever ``o_busy`` does meanwhile. The front end holds
-allocations at its port and never in IS, so eight covers everything that can
-still produce a mark once the port sees ``o_busy`` high: the grant of the
-next cycle, the four entries of the issue queue and the allocations in IS,
-X1 and X2. A check adds no entry, so frees need not wait for ``o_busy`` at
-all. The two entries on top of the reserve are working room. An entry of one
-word leaves in the cycle after it arrives, so one-word marks on every cycle
-use one entry, or two while a check holds the table port, and do not raise
-``o_busy``. A batch whose blocks sit in many words holds its entry for one
-cycle per word, so a run of such batches raises ``o_busy`` for as long as
-the drain needs. The unit test ``order_table_batches_after_busy_low`` sends
-eight marks of 16 words from every cycle in which it sees ``o_busy`` low,
-starting with batches at orders 0 to 3 two cycles apart, and the assertion
+and of the cycles after it, up to ``MARK_RESERVE`` marks in all, however
+many words each one holds and whatever ``o_busy`` does meanwhile. The drain
+stages hold blocks outside the entries, so they do not count. ``MARK_RESERVE`` is a parameter of ``tkv_order_table``, set in ``tkv_top``
+to the front end's count of every mark that can still arrive
+once the port sees ``o_busy`` high (see the front end), and it is 8 until
+that count changes. A check adds no entry, so frees need not wait for
+``o_busy`` at all. The two entries on top of the reserve are working room.
+An entry of one word leaves in the cycle after it arrives, so one-word marks
+on every cycle use one entry, or two while an early check holds the table
+port, and do not raise ``o_busy``. A batch whose blocks sit in many words
+holds its entry for one cycle per word, so a run of such batches raises
+``o_busy`` for as long as the drain needs. The unit test
+``order_table_batches_after_busy_low`` sends ``MARK_RESERVE`` marks of 16
+words from every cycle in which it sees ``o_busy`` low, starting with
+batches at orders 0 to 3 two cycles apart, and the assertion
 ``a_no_overflow`` checks that no mark is lost.
 
 Checks and the drain race in three ways, all of which the design resolves in
 the cycle of the event.
 
-* A passed check takes its block out of the entry in its own cycle, so a
-  second free of the same block in the next cycle no longer finds it there
-  and answers NOT_ALLOCATED, whether the entry is at the head or behind it.
-* The drain reads the entry's mask after that take-out, so a drain of the
-  same word in the next cycle does not write the freed block back.
-* A drained block leaves its entry in the drain's read cycle. A check of it
-  in the next cycle finds it only in the RAM, where the bypass already shows
-  the drain's write, and clears the RAM bit.
+* A passed check takes its block out of the entry or drain stage in which it
+  finds it, in its own cycle, so a second free of the same block in the next
+  cycle no longer finds it there and answers NOT_ALLOCATED.
+* A proposal reads the entry's mask after that take-out, and a drain stage
+  writes its bits after the take-out of the same cycle, so a drain never
+  writes a freed block back.
+* A block proposed three cycles before a check is found only in the RAM,
+  where the forwarding already shows the drain's write, and the check clears
+  the RAM bit.
 
 The unit test ``order_table_take_out_races`` sweeps the cycle of the first
 free over the drain of a two-entry buffer so that each of these timings
-occurs, and counts them. The assertions ``a_hit_not_in_ram`` and
-``a_drain_not_in_ram`` check that no block is in the mark buffer and set in
-its table at once. They compare the RAM word with the buffer at every check
-lookup and every drain read, and a block in both would stay so until one of
-them reads its word.
+occurs, with the first free in the proposal cycle, one and two cycles after
+it and three cycles after it, and counts them. The assertions
+``a_hit_not_in_ram`` and ``a_drain_not_in_ram`` check that no block is in
+the mark buffer or a drain stage and set in its table at once. They compare
+the RAM word with the buffer and the stages at every check lookup and every
+drain write, and a block in both would stay so until one of them reads its
+word.
 
-``i_clear`` empties the mark buffer and zeroes every table, and ``o_idle``
-stays low while any entry is left, so the initializer must wait for it
-before a clear. ``order_table_clear_with_marks`` clears a buffer that still
-holds marks of 48 words, also in the cycle right after the last mark, and
-then expects NOT_ALLOCATED for every one of those blocks.
-
-The table RAMs have a free read and write port every cycle and raise
-``o_busy`` only while they are cleared.
+``i_clear`` empties the mark buffer and the drain stages and zeroes every
+table, and ``o_idle`` stays low while any entry or stage is left, so the
+initializer must wait for it before a clear.
+``order_table_clear_with_marks`` clears a buffer that still holds marks of
+48 words, also in the cycle right after the last mark, and then expects
+NOT_ALLOCATED for every one of those blocks.
 
 ==================  =====  =====================================================
 Port                Stage  Meaning
 ==================  =====  =====================================================
+``i_ahead``         IS-1   Page and order of the free that fires in the next
+                           cycle. The table reads every aligned order's word
 ``i_mark``          X2     Blocks of one allocation, all of one order
 ``i_check``         X1     Check and clear ``page`` at ``order``
 ``o_check_status``  X2     ``ST_OK``, ``ST_WRONG_ORDER`` or ``ST_NOT_ALLOCATED``
 ``i_clear``         --     Start clearing every table
 ``o_busy``          --     Registered. A clear runs, or more than two mark
-                           buffer entries will be in use. Eight marks from a
-                           cycle in which it is low always fit
-``o_idle``          --     Mark buffer empty, no check or drain write pending,
-                           and every table RAM reports ``o_empty``
+                           buffer entries will be in use. ``MARK_RESERVE``
+                           marks from a cycle in which it is low always fit
+``o_idle``          --     Mark buffer and drain stages empty, no check or
+                           drain write pending, and every table RAM reports
+                           ``o_empty``
 ==================  =====  =====================================================
+
+Mark buffer area
+^^^^^^^^^^^^^^^^
+
+``make synth-unit-tkv_mark_buffer`` (2^14 pages) gives 21,375 cells with
+2,453 flops. Most of it is the entries themselves: 160 block slots of 14
+bits, the load multiplexer in front of each stored bit (an ``AND3`` and an
+``AO21`` per bit in the netlist), the 160 block compares of the check lookup
+and the buffers that spread the check page and the mark to them. The lookup
+needs every slot in parallel, so these stay. Each entry costs about 2,100
+cells, and every mark that the front end's count takes off ``MARK_RESERVE``
+removes one. The smaller cuts keep the behaviour and the timing:
+
+* The head and tail pointers become one-hot rings of ``MARK_RESERVE + 2``
+  bits. The tail bit enables the entry load and the head bit selects the
+  head's blocks and mask through an AND-OR, in place of the binary pointer
+  compares of every entry and the 10-to-1 multiplexer of 224 bits.
+* The lowest remaining block of the head is picked with a one-hot select
+  (the mask AND its two's complement), in place of a priority encoder and a
+  16-to-1 multiplexer of word addresses.
+* The drain stages replace the old drain registers and add two more stages
+  of order, word and 64 bits, about 160 flops, with two word compares for
+  the lookup.
+
+We expect these to save a few percent of the unit, which is not yet measured.
 
 Split engine (``tkv_split_plan``, ``tkv_split_engine``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
