@@ -625,8 +625,9 @@ after the fourth eviction.
 The top order is never probed, and there an entry may also start in the
 cycle of an update, so a run of merges to the top drains one entry per cycle
 and does not raise ``o_busy``. The initializer sends one insert every two
-cycles and no probes, so each of its inserts can start its read-modify-write
-in the cycle after it.
+cycles and no probes, so each of its inserts is proposed in the cycle after
+it and starts its read-modify-write two cycles later, between two inserts,
+and the buffer never holds more than two of them.
 
 Assertions
 ^^^^^^^^^^
@@ -753,11 +754,14 @@ same target, run on a scratch copy with ``block_t`` set to 14 and to 9 bits,
 gives 4,643 and 3,117 cells, which is about 300 cells per bit on top of
 about 450. For the widths 14 down to 5 of the 2^14-page build we expect about
 33,000 cells for the ten queues, and for 20 down to 11 at 2^20 pages about
-51,000. The pending buffer stores eight blocks and compares each with every
-new operation and probe, so we expect it to shrink in about the same
-proportion, but it has not been measured. The queue's valid mask also
-becomes a registered thermometer, updated with the count, in place of 16
-compares of the count. The queue keeps its behaviour and its timing (the
+51,000. The pending buffer has no unit target yet, so we added
+``tkv_free_pending`` to the unit targets of the scratch copies. It gives
+1,988 cells at 20 bits and 1,500 at 14, about 80 cells per bit on top of
+about 370, which puts the ten buffers at about 11,400 cells at 2^14 pages
+and 16,200 at 2^20, before the in-flight marks add a little. The build adds
+``synth-unit-tkv_free_pending`` to the Makefile. The queue's valid mask
+also becomes a registered thermometer, updated with the count, in place of
+16 compares of the count. The queue keeps its behaviour and its timing (the
 unit run has 1,273 ps of slack between registers), because narrowing only
 shortens its compares.
 
