@@ -68,7 +68,10 @@ X3        --                              Buddy removes and merged insert, count
 
 An allocation accepted in cycle ``a`` is planned in ``a+1``, fires in
 ``a+2`` at the earliest and its response is valid at the port in ``a+5``. A
-free accepted in ``a`` fires in ``a+1`` and is answered in ``a+5``. An
+free accepted in ``a`` into an empty issue queue presents its early read
+(``i_ahead``, see the storage) in ``a+1``, fires in ``a+2`` and is answered
+in ``a+6``. A free that is already behind another operation has its early
+read in the cycle before its fire and loses nothing. An
 allocation right behind a free at or below the orders it reads is planned
 again while the free is in X3 and fires one cycle later, four cycles after
 the free. It is answered two cycles later than in an idle engine, as before
@@ -841,8 +844,7 @@ and of the cycles after it, up to ``MARK_RESERVE`` marks in all, however
 many words each one holds and whatever ``o_busy`` does meanwhile. The drain
 stages hold blocks outside the entries, so they do not count. ``MARK_RESERVE`` is a parameter of ``tkv_order_table``, set in ``tkv_top``
 to the front end's count of every mark that can still arrive
-once the port sees ``o_busy`` high (see the front end), and it is 8 until
-that count changes. A check adds no entry, so frees need not wait for
+once the port sees ``o_busy`` high (see the front end), which is 9. A check adds no entry, so frees need not wait for
 ``o_busy`` at all. The two entries on top of the reserve are working room.
 An entry of one word leaves in the cycle after it arrives, so one-word marks
 on every cycle use one entry, or two while an early check holds the table
@@ -1039,6 +1041,13 @@ Signal                 Value
 ``o_fire_op``          ``slot_op_r`` on an allocation, the head on a free
 ``o_fire_plan``        ``plan_r``
 =====================  ===================================================
+
+A free also needs its early read (``i_ahead``) in the cycle before, so
+``free_go`` requires that the free was the head or the entry behind a
+leaving head in the previous cycle and that ``i_ahead`` carried it then.
+``i_ahead`` is the head when it stays and the entry behind it when it
+leaves, and it is dropped while a map that the free touches is busy or a
+walker bubble holds the next fire (see the storage).
 
 Every input of these terms is a register, a registered output of another
 unit or the head of the issue queue, so the fire decision and ``o_op_pop``
@@ -1320,8 +1329,9 @@ Registered state
   valid and that ``dec_r[s]`` is its decode. Reset clears it.
 ``claim_r[j]``
   Queue entries at order ``j`` claimed by accepted requests, as today, but an
-  allocation's claim is released two cycles after its pop instead of one (a
-  registered copy of the popped need), and a free's claim is released at the
+  allocation's claim is released two cycles after it fires from the issue
+  slot instead of one cycle after its pop (a registered copy of the fired
+  need), and a free's claim is released at the
   end of its X3 instead of X2. Both follow the room register below by one
   cycle, and both keep ``i_op_pop`` off the claim adders.
 ``spare_r[j]``
@@ -1494,7 +1504,7 @@ Cycle  What happens
        It owns the turn, ``o_short`` bit 0 is set. A FREE of order 0 on
        stream 1 presented in 14 is known in 15 and held by ``wait_r``
        from then on
-...    The ALLOC fires (its claim leaves two cycles after the pop), the free
+...    The ALLOC fires (its claim leaves two cycles after the fire), the free
        passes X3, the walker refills, and the batch is granted in the
        first cycle in which ``spare_r`` shows 2, and accepted in the next
 =====  ==================================================================
@@ -1504,13 +1514,13 @@ Free claims and free holds
 
 Every allocation claims its worst-case need at every order at acceptance
 (``ceil(N / 2^(j-k))`` for ``j-k`` up to 3 and one above) and gives it back
-two cycles after it is popped. Every free claims one entry at each order from
+two cycles after it fires from the issue slot. Every free claims one entry at each order from
 its own to MAX_ORDER-2, one for each buddy it can remove, and gives it back
 at the end of its X3, when ``spare_r`` starts counting the removes through
-``o_room``. The claims are empty whenever the issue queue, the popped-need
-register and the frees in X1 to X3 are. ``CLAIM_W`` covers four queued
-batches, one popped batch, one batch in acceptance and three frees
-(6 * 16 + 3 = 99, seven bits).
+``o_room``. The claims are empty whenever the issue queue, the issue slot,
+the fired-need register and the frees in X1 to X3 are. ``CLAIM_W`` covers
+four queued batches, one in the slot, one fired, one in acceptance and three
+frees (7 * 16 + 3 = 115, seven bits).
 
 While frees keep coming their claims alone can keep a batch short, so a FREE
 that can remove a buddy at an order in ``wait_r`` is held until the turn
@@ -1541,12 +1551,9 @@ The table's ``o_busy`` is read unregistered. If it is low in ``t``, the
 allocations that can still hand marks to the table from ``t`` on are: the
 ones in X2, X1 and the fire stage in ``t``; at most four in the issue queue
 and in acceptance together (the queue-room rule keeps their sum at four);
-and the one granted in ``t``. That is eight today. With the issue unit's
-plan stage it is nine if the plan stage holds an operation that has left the
-issue queue, and eight if it plans the head in place. A registered copy of
-``o_busy`` would add one more. **Requirement on the order table:**
-``MARK_RESERVE`` of 9 (``MB_DEPTH`` 11) unless the issue unit confirms that
-its plan stage does not pop.
+the one in the issue slot; and the one granted in ``t``. That is nine, so
+the order table is built with ``MARK_RESERVE`` 9 and a buffer of 11
+entries. A registered copy of ``o_busy`` would add one more.
 
 Requirements on the issue unit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
