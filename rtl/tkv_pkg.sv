@@ -10,7 +10,7 @@ package tkv_pkg;
   localparam int unsigned TKV_TAG_W_MAX = 16;
   localparam int unsigned TKV_STREAM_W = 3;
   localparam int unsigned TKV_STREAMS_MAX = 8;
-  localparam int unsigned TKV_SLOT_W = 2;
+  localparam int unsigned TKV_SLOT_W = 3;
   localparam int unsigned TKV_ORDERS_MAX = 10;
   localparam int unsigned TKV_NUM_RSV_MAX = 8;
 
@@ -111,6 +111,13 @@ package tkv_pkg;
     order_t order;
     page_t  page;
   } check_t;
+
+  // Early read of the free that fires in the next cycle
+  typedef struct packed {
+    logic   valid;
+    order_t order;
+    page_t  page;
+  } ahead_t;
 
   // Count change of one coalesced free, applied in its update stage. The
   // masks repeat the orders and depth decoded, one bit per order.

@@ -12,7 +12,8 @@ module tkv_top
     parameter int unsigned MAX_ORDER = 10,
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned TAG_W = 8,
-    parameter int unsigned RSP_SLOTS = 2,
+    // Enough slots per stream for one request every two cycles in aggregate
+    parameter int unsigned RSP_SLOTS = (NUM_STREAMS == 1) ? 6 : (NUM_STREAMS == 2) ? 3 : 2,
     parameter int unsigned NUM_RSV = 4,
     parameter logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] RSV_BASE = '0,
     parameter logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] RSV_COUNT = '0
