@@ -445,12 +445,14 @@ Clear                          One cycle per grouped file, so initialization
 =============================  ==============================================
 
 The issue unit drives ``i_ahead`` (valid, page, order) in the cycle before
-every free fires: the head of the issue queue when the head stays, and the
-next entry when the head leaves in that cycle. It must never fire a free
-without that early read, and must not present one while a map that the free
-touches shows ``o_busy`` or a walker bubble holds the fire of the next
-cycle, because a held free that kept presenting would keep the port from
-the pending buffer and the walker that it waits for. An early read whose free is then held only costs the port a cycle.
+every free fires, and never fires a free without it. A free moves into the
+issue slot like an allocation and presents its early read in that cycle. A
+free that stays in the slot presents it again only in a cycle in which no
+map that it touches shows ``o_busy`` and no walker bubble holds its next
+fire, and a free behind the slot presents nothing. A free that kept
+presenting while it waits would take the leaf port in every cycle from the
+walker and the pending buffer that the operation ahead of it waits for, and
+the engine would hang.
 
 Free map (``tkv_free_map``, one per order)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,7 +846,7 @@ and of the cycles after it, up to ``MARK_RESERVE`` marks in all, however
 many words each one holds and whatever ``o_busy`` does meanwhile. The drain
 stages hold blocks outside the entries, so they do not count. ``MARK_RESERVE`` is a parameter of ``tkv_order_table``, set in ``tkv_top``
 to the front end's count of every mark that can still arrive
-once the port sees ``o_busy`` high (see the front end), which is 9. A check adds no entry, so frees need not wait for
+once the port sees ``o_busy`` high (see the front end), which is 7. A check adds no entry, so frees need not wait for
 ``o_busy`` at all. The two entries on top of the reserve are working room.
 An entry of one word leaves in the cycle after it arrives, so one-word marks
 on every cycle use one entry, or two while an early check holds the table
@@ -1042,12 +1044,16 @@ Signal                 Value
 ``o_fire_plan``        ``plan_r``
 =====================  ===================================================
 
-A free also needs its early read (``i_ahead``) in the cycle before, so
-``free_go`` requires that the free was the head or the entry behind a
-leaving head in the previous cycle and that ``i_ahead`` carried it then.
-``i_ahead`` is the head when it stays and the entry behind it when it
-leaves, and it is dropped while a map that the free touches is busy or a
-walker bubble holds the next fire (see the storage).
+Frees pass through the slot as well, without a plan. A free at the head
+moves into the slot when the slot is empty or its operation fires, and
+``o_ahead`` carries it in that cycle, so it fires in the next cycle at the
+earliest. A free that stays in the slot presents ``o_ahead`` again only when
+the registers show no busy map from its order up and no bubble for its next
+fire, and ``free_go`` requires ``o_ahead`` of the same free in the previous
+cycle. Only the slot's free or the free moving into it is ever presented,
+never one that waits behind the slot, so a held allocation's walker keeps
+its take cycles. Frees still fire back to back: the free at the head moves
+into the slot in the cycle in which the one ahead of it fires.
 
 Every input of these terms is a register, a registered output of another
 unit or the head of the issue queue, so the fire decision and ``o_op_pop``
@@ -1129,7 +1135,18 @@ Between PL and IS only the slot's own allocation can fire, because
 operations fire in queue order and a free never fires while the slot is
 full. When the check fails, the allocation stays in the slot, the refresh plan
 of ``t`` replaces ``plan_r``, and the allocation fires in ``t+1`` at the
-earliest. The refresh plan of ``t`` sees the merge of the free in X3, so the
+earliest.
+
+The check does not fail for a plan that takes only from its own order ``k``
+(``src_order`` equal to ``k``) while the count of ``k`` that it read is above
+its need. A merge changes the count of ``k`` by one at most, removing a buddy
+there or inserting the merged block there, and leaves the orders below
+``read_top`` otherwise alone, so the policy's plan is the same whatever the
+merge depth. The block that the allocation gets still comes from the queue
+in X1, after the free's X3 update, so it is the lowest one. This keeps an
+allocation right behind a free of its order at three cycles after the free,
+and alternating allocation and free at one order at four cycles a pair, as
+before the plan stage. The refresh plan of ``t`` sees the merge of the free in X3, so the
 check fails at most once for every older free at or below ``read_top``.
 
 Walker bubbles
@@ -1344,7 +1361,8 @@ Registered state
   The orders that the allocation holding the turn waited for in the previous
   cycle: its short mask (``o_short``) and the busy maps it touches, ORed
   into the register for as long as the same request holds the turn, and
-  cleared when it is accepted or loses the turn. The free-starve test reads
+  cleared when it is accepted or loses the turn. A separate bit records that
+  it waited for the order table. The free-starve test reads
   it. ``o_short`` to the issue unit stays the current short mask.
 ``stalled_r[s]``
   Stream ``s``'s oldest response was valid and not taken in the previous
@@ -1371,7 +1389,11 @@ repeat-accepted stream one cycle later (see below). The room left at order
 - ``hold[s]``: the request enters the engine and a map it touches is busy,
   or it takes the turn and the order table is busy, or ``short[s]`` is not
   zero, or it is a FREE that can remove a buddy (and so probes) at an order
-  of ``wait_r``;
+  of ``wait_r``, or it is a FREE entering the engine while ``wait_r`` has its
+  table bit. Every free's check reads order table 0 early, and a mark drain
+  is proposed only in a cycle without such a read, so frees in every cycle
+  would keep the table busy and the turn owner waiting for as long as they
+  last;
 - the turn owner is the first stream from ``alloc_turn_r`` with
   ``known_r``, the turn flag of ``dec_r`` and a free slot or no stalled
   response (``stalled_r``). Only it may be granted an allocation. Its
@@ -1392,21 +1414,22 @@ while no other stream's ``i_req_valid`` is high, so no waiting stream is
 passed and the fairness rule does not apply:
 
 - *Lone fresh grant.* A stream that is valid, not known and alone is granted
-  in the cycle its valid rises if no claim is in acceptance in that cycle
-  (``acc_claim`` is zero), its slot and the queue room allow it, no map at or
+  in the cycle its valid rises if its slot and the queue room allow it, no map at or
   above its order is busy, the table is not busy for an allocation, a FREE
   can remove no buddy at an order of ``wait_r``, and its block count is at
   most ``fit[order]``. ``fit`` is, per order ``k``,
-  the largest batch at ``k`` whose need fits ``spare_r`` (or a stocked
-  queue) at every order at or above ``k``, saturated at 16, computed from
-  registers. Only the op decode, the order mux and a 5-bit compare see the
+  the largest batch at ``k`` whose need fits ``spare_r - acc_claim`` (or a
+  stocked queue) at every order at or above ``k``, saturated at 16, computed
+  from registers only. Only the op decode, the order mux and a 5-bit compare see the
   fresh payload. An allocation granted so moves the turn pointer. The
   accepted request's claim is ``dec_r`` in its acceptance cycle, like any
   other.
 - *Repeat grant.* A stream accepted in ``t`` on a grant that was not a
   repeat keeps its ready for ``t+1`` while no other stream is valid, nothing
-  is busy and every order has 16 spare entries after the accepted request or
-  is stocked. Sixteen entries are the most any request takes at one order,
+  is busy, every order has 16 spare entries after the accepted request or
+  is stocked, a response slot of the stream is still free after the request
+  accepted in ``t``, and the issue queue with the request in acceptance
+  holds at most three. Sixteen entries are the most any request takes at one order,
   so the unknown next request cannot wait inside for the walker. The cycle
   ``t+1`` that accepts it grants nothing, because its claim is not known
   yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
@@ -1548,12 +1571,13 @@ The mark buffer's reserve
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The table's ``o_busy`` is read unregistered. If it is low in ``t``, the
-allocations that can still hand marks to the table from ``t`` on are: the
-ones in X2, X1 and the fire stage in ``t``; at most four in the issue queue
-and in acceptance together (the queue-room rule keeps their sum at four);
-the one in the issue slot; and the one granted in ``t``. That is nine, so
-the order table is built with ``MARK_RESERVE`` 9 and a buffer of 11
-entries. A registered copy of ``o_busy`` would add one more.
+allocations that can still hand marks to the table from ``t`` on are the
+ones in X2, X1 and the issue slot in ``t``, and at most four that are in the
+issue queue, in acceptance or granted in ``t``, because the queue-room rule
+counts the request in acceptance and the repeat grant is given only with
+room for it. That is seven, so the order table is built with
+``MARK_RESERVE`` 7 and a buffer of 9 entries. A registered copy of
+``o_busy`` would add one more.
 
 Requirements on the issue unit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

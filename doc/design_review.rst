@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan has been reviewed three times, each time by reviewers who had no
+The plan has been reviewed four times, each time by reviewers who had no
 part in the design and read only the requirements and the plan, never the RTL
 or the tests. Their job was to break it. They worked concrete cases through
 the plan step by step and reported only faults they could show with a failing
@@ -16,6 +16,11 @@ case.
 - The third review read the reworked plan after the storage, free map, order
   table and engine changes that cut the design's area and let frees fire back
   to back (rows T1 to T13).
+- The fourth review read the timing rework before its RTL was written: the
+  registered port hold, the plan and fire stages of the issue unit, the
+  staged bank reads with early reads, and the fixes of the third review that
+  had not been reviewed on their own (free claims and holds, walker bubble,
+  repeat grant, mark buffer reserve). Rows U1 to U5.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -338,3 +343,70 @@ Third review
      - The interface gives the measured time, and the initializer waits for
        busy low after its settle cycles.
      - ``test_reg_reset_values`` and every test's initialization
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A free behind the issue slot kept presenting its early read. At 2^12
+       pages and MAX_ORDER 4 with 16 free order-0 pages, all queued, a FREE
+       whose buddy is live goes to a full queue's bitmap, an ALLOC takes one
+       entry, a BATCH of 16 at order 0 waits in the slot for the walker, and
+       a second FREE behind it read map 0 early in every cycle, so the walker
+       never took the word and the engine hung.
+     - High
+     - Frees pass through the slot. Only the free moving into the slot, or a
+       free in the slot that the registers show can fire next, presents its
+       early read. A free behind the slot presents nothing.
+     - ``test_free_behind_waiting_batch``
+   * - U2
+     - Frees on six streams in every cycle starve the mark drain, because
+       every check reads order table 0 early and a drain is proposed only in
+       a cycle without such a read. The table stays busy and every ALLOC is
+       held at the port for as long as the frees last.
+     - High
+     - The turn owner records that it waits for the table, and FREEs are
+       held at the port while it does, so the drain gets the port.
+     - ``test_alloc_among_free_flood``
+   * - U3
+     - The repeat grant tested neither the response slots nor the issue
+       queue. One stream with six slots and its responses not taken was
+       accepted a seventh time, and a fresh grant followed by a repeat could
+       push a fifth entry into the issue queue.
+     - High
+     - A repeat is given only while a response slot is still free after the
+       request accepted in the cycle and the issue queue with that request
+       holds at most three.
+     - ``test_lone_stream_slots_full``
+   * - U4
+     - One stream reached exactly one request per two cycles, because the
+       lone fresh grant required no claim in acceptance, and alternating
+       allocation and free at one order took five cycles a pair, 0.4
+       requests per cycle.
+     - High
+     - The lone grant compares against the spare room less the claim in
+       acceptance. A registered plan that takes only from its own order,
+       with more blocks there than it needs, stays current through an older
+       merge, so the allocation fires three cycles after the free as before.
+     - ``test_alternating_alloc_free``, ``test_random_mixed`` and
+       ``test_batch_heavy_throughput`` on the one-stream builds (throughput
+       checked)
+   * - U5
+     - The mark reserve was counted as nine. The issue slot was counted as a
+       fire stage and again as a slot, and the grant on top of a queue-room
+       rule that already counts it. Seven marks can arrive once ``o_busy``
+       was low.
+     - Medium
+     - ``MARK_RESERVE`` is 7 and the mark buffer has 9 entries. Row T2's
+       reserve of eight is replaced by it.
+     - Order table unit test ``order_table_batches_after_busy_low``,
+       assertion ``a_no_overflow`` in every simulation

@@ -127,7 +127,7 @@ the turn pointer) is accepted at most ``H`` cycles after it takes the turn,
 not counting cycles in which its stream's oldest response is valid and not
 taken::
 
-   H = 3 + (NUM_STREAMS - 1) + sum over e of (L_old + W_e) + t * (L_old + 176)
+   H = 3 + (NUM_STREAMS - 1) + sum over e of (L_old + W_e) + t * (L_old + 144)
 
 ``L_old = max(20, 2*MAX_ORDER+8)`` is the longest latency bound of the
 requests accepted before it, which covers its own response slots and the
@@ -137,7 +137,7 @@ waits, at most the orders from its own up, each counted once: ``W_e`` is
 (``architecture.rst``, refill walker, for example 21 cycles at 2^20 pages
 with one free block in every leaf word), when it waits for a refill there,
 and 16 when it waits for the free map of that order to drain. ``t`` is 1
-when it waits for the order table, whose mark buffer of at most 11 entries
+when it waits for the order table, whose mark buffer of at most 9 entries
 of 16 words drains one word per cycle. Once the block holds the request at an
 order it accepts no FREE that probes that order until the request is
 accepted, so no order comes back. ``3`` covers the registered inputs, the
