@@ -17,7 +17,7 @@ PARAMS_mid := NUM_PAGES=16384 MAX_ORDER=10 NUM_STREAMS=4
 
 UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 
-.PHONY: all lint lint-header elab test unit clean
+.PHONY: all lint lint-header elab test unit coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -44,17 +44,23 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test: unit top
 
-top:
-	$(MAKE) -C dv test
+top: top-sim
 	$(MAKE) -C dv targets
 
+top-sim:
+	$(MAKE) -C dv test
+
+# Coverage is read from the same top-level runs as make test
+coverage: top-sim
+	$(MAKE) -C dv coverage
+
 # What CI runs, with make -k -j so that the independent parts go side by side
-ci: lint test elab
+ci: lint test elab coverage
 
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
-.PHONY: ci top $(addprefix unit-,$(UNIT_NAMES))
+.PHONY: ci top top-sim $(addprefix unit-,$(UNIT_NAMES))
 
 unit: $(addprefix unit-,$(UNIT_NAMES))
 

@@ -12,7 +12,8 @@ TEST_MODULES := test_tkv_alloc,test_tkv_free,test_tkv_meet,test_tkv_traffic,test
 
 ifeq ($(BUILD),)
 
-.PHONY: test test-model targets sweep sweep-targets $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
+.PHONY: test test-model targets sweep sweep-targets coverage coverage-code coverage-plan
+.PHONY: $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
 
 # The builds are independent, so make -j runs them side by side
 test: test-model $(addprefix test-,$(BUILDS))
@@ -20,7 +21,9 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
+# A run that stops early must leave no coverage file from the run before
 $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
+	rm -f $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
 
 # Every corner of the parameter ranges, outside CI. Each build compiles on
@@ -35,8 +38,19 @@ sweep-targets:
 targets:
 	$(PYTHON) $(DV_DIR)/tb/tkv_results.py $(BUILD_ROOT) $(BUILDS)
 
+# Line and branch coverage of every unit, merged over the last run of each
+# build, and the cover points of the test plan
+coverage: coverage-code coverage-plan
+
+coverage-code:
+	$(PYTHON) $(DV_DIR)/tb/tkv_coverage.py $(BUILD_ROOT) $(BUILDS)
+
+coverage-plan:
+	@test -f $(DV_DIR)/tb/tkv_cover.py || { echo "dv/tb/tkv_cover.py is missing, so the cover points cannot be checked"; exit 1; }
+	$(PYTHON) $(DV_DIR)/tb/tkv_cover.py check $(BUILD_ROOT) $(BUILDS)
+
 clean:
-	rm -rf $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS))
+	rm -rf $(BUILD_ROOT)/coverage $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS))
 
 else
 
@@ -57,6 +71,12 @@ COMPILE_ARGS += --assert
 # UNOPTFLAT flags a chain through the bits of one packed vector as a loop.
 # It costs simulation speed only, and real loops are caught by Yosys in elab.
 COMPILE_ARGS += -Wno-UNOPTFLAT
+# Line coverage is compiled into every build, so make test also measures
+# what make coverage reports. COVERAGE=0 leaves it out.
+ifneq ($(COVERAGE),0)
+COMPILE_ARGS += --coverage-line
+COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
 COMPILE_ARGS += $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py gflags $(BUILD))
 COCOTB_PLUSARGS += $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py plusargs $(BUILD))
 # The filter is quoted because cocotb passes it through a shell

@@ -1,0 +1,73 @@
+"""Coverage bounds, the points left out of the figures and the misses listed as known issues."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+from typing import Optional
+
+LINE_BOUND = 90.0
+BRANCH_BOUND = 90.0
+
+
+@dataclass(frozen=True)
+class Exclusion:
+    # File pattern relative to the top of the repository
+    path: str
+    # Regular expression searched in each source line, or None for the whole file
+    pattern: Optional[str]
+    reason: str
+    # End of a region that the pattern opens, or None for the matching lines only
+    until: Optional[str] = None
+    # Point comments to drop on the matching lines (case, if, else, block,
+    # cond_then, ...), or None for every point there
+    kinds: Optional[tuple[str, ...]] = None
+    # A point that is claimed unreachable fails the target when it is hit
+    unreachable: bool = False
+
+
+# Every exclusion matches by content, so a row follows its code when lines
+# move. A row that matches no point fails the target, to be refreshed.
+EXCLUSIONS = [
+    Exclusion(
+        "rtl/models/*.sv",
+        None,
+        "behavioral models of the ASAP7 register-file macros, which are not part of the design",
+    ),
+    Exclusion(
+        "rtl/*.sv",
+        r"^`ifndef SYNTHESIS",
+        "assertions and the shadow state and functions that only the assertions read",
+        until=r"^`endif",
+    ),
+    Exclusion(
+        "rtl/tkv_free_levels.sv",
+        r"^function automatic int unsigned level_words\(",
+        "sizes the summary levels in localparams, so it runs at elaboration and never in simulation",
+        until=r"^endfunction",
+        unreachable=True,
+    ),
+    Exclusion(
+        "rtl/tkv_order_table.sv",
+        r"^function automatic int unsigned table_depth\(",
+        "sizes the bitmap RAMs in localparams, so it runs at elaboration and never in simulation",
+        until=r"^endfunction",
+        unreachable=True,
+    ),
+    Exclusion(
+        "rtl/tkv_refill_walker.sv",
+        r"^default: walk_nxt = W_IDLE;",
+        "the walker state is one bit and both of its values have their own arms",
+        kinds=("case",),
+        unreachable=True,
+    ),
+    Exclusion(
+        "rtl/tkv_init.sv",
+        r"^default: begin",
+        "the reset and every arm leave the initializer state at one of its six named values",
+        kinds=("case",),
+        unreachable=True,
+    ),
+]
+
+# Known misses, by (unit, "lines" or "branches"), with the figure and the reason
+KNOWN_MISSES: dict[tuple[str, str], str] = {}
