@@ -162,7 +162,12 @@ def apply_exclusions(points: dict[tuple, Point], root: str, problems: list[str])
             if (index, point.path) not in masks:
                 continue
             mask = masks[(index, point.path)]
-            if (mask is None or point.line in mask) and (entry.kinds is None or point.comment in entry.kinds):
+            if mask is not None and point.line not in mask:
+                continue
+            if entry.kinds is not None and point.comment not in entry.kinds:
+                continue
+            text = sources[point.path]
+            if entry.spans is None or any(re.search(entry.spans, text[line - 1].strip()) for line in point.lines - {point.line}):
                 hit = index
                 break
         if hit is None:
@@ -175,10 +180,10 @@ def apply_exclusions(points: dict[tuple, Point], root: str, problems: list[str])
         found = matched[index]
         if not found:
             problems.append(f"exclusion {entry.path} {entry.pattern!r} matches no coverage point, so the RTL has changed under it")
-        elif entry.unreachable:
+        elif entry.never_hit:
             for point in found:
                 if point.count:
-                    problems.append(f"excluded as unreachable but hit {point.count} times: {point.where()}")
+                    problems.append(f"excluded as never hit but hit {point.count} times: {point.where()}")
         notes.append(f"{len(found):5d} points  {entry.path}  {entry.pattern or '(whole file)'}  {entry.reason}")
     return kept, notes
 

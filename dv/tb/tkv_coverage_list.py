@@ -21,8 +21,10 @@ class Exclusion:
     # Point comments to drop on the matching lines (case, if, else, block,
     # cond_then, ...), or None for every point there
     kinds: Optional[tuple[str, ...]] = None
-    # A point that is claimed unreachable fails the target when it is hit
-    unreachable: bool = False
+    # Regular expression that one of the other lines spanned by the point must match
+    spans: Optional[str] = None
+    # The points must never be hit, and the target fails when one is
+    never_hit: bool = False
 
 
 # Every exclusion matches by content, so a row follows its code when lines
@@ -40,32 +42,40 @@ EXCLUSIONS = [
         until=r"^`endif",
     ),
     Exclusion(
+        "rtl/*.sv",
+        r"^(end else )?if \(.*\) begin$",
+        "Verilator 5.052 never counts an if arm that returns from a function, although the arm runs",
+        kinds=("if",),
+        spans=r"^return\b",
+        never_hit=True,
+    ),
+    Exclusion(
         "rtl/tkv_free_levels.sv",
         r"^function automatic int unsigned level_words\(",
         "sizes the summary levels in localparams, so it runs at elaboration and never in simulation",
         until=r"^endfunction",
-        unreachable=True,
+        never_hit=True,
     ),
     Exclusion(
         "rtl/tkv_order_table.sv",
         r"^function automatic int unsigned table_depth\(",
         "sizes the bitmap RAMs in localparams, so it runs at elaboration and never in simulation",
         until=r"^endfunction",
-        unreachable=True,
+        never_hit=True,
     ),
     Exclusion(
         "rtl/tkv_refill_walker.sv",
         r"^default: walk_nxt = W_IDLE;",
         "the walker state is one bit and both of its values have their own arms",
         kinds=("case",),
-        unreachable=True,
+        never_hit=True,
     ),
     Exclusion(
         "rtl/tkv_init.sv",
         r"^default: begin",
         "the reset and every arm leave the initializer state at one of its six named values",
         kinds=("case",),
-        unreachable=True,
+        never_hit=True,
     ),
 ]
 
