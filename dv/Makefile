@@ -72,8 +72,8 @@ COMPILE_ARGS += --assert
 # It costs simulation speed only, and real loops are caught by Yosys in elab.
 COMPILE_ARGS += -Wno-UNOPTFLAT
 # Line coverage is compiled into every build, so make test also measures
-# what make coverage reports. COVERAGE=0 leaves it out.
-ifneq ($(COVERAGE),0)
+# what make coverage reports. TKV_COVERAGE=0 leaves it out.
+ifneq ($(TKV_COVERAGE),0)
 COMPILE_ARGS += --coverage-line
 COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
 endif
