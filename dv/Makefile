@@ -21,9 +21,11 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
-# A run that stops early must leave no coverage file from the run before
+# The results and coverage of the run before are removed here, not by
+# cocotb's sim target, because under make -j that target can find the old
+# results up to date and skip the run.
 $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
-	rm -f $(BUILD_ROOT)/sim_$*/coverage.dat
+	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
 
 # Every corner of the parameter ranges, outside CI. Each build compiles on
