@@ -78,7 +78,7 @@ The ports, registers and behaviour are specified in
 
 ## Testing
 
-The test command is `make -k -j4 ci`, which runs three targets. `.ci/run`
+The test command is `make -k -j4 ci`, which runs four targets. `.ci/run`
 installs cocotb and pytest in a virtual environment and then runs it.
 
 | Target | What it runs |
@@ -86,6 +86,7 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and the C header through the C compiler |
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
 | `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
 | `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
 
@@ -154,6 +155,86 @@ most of the slack is lost on unbuffered nets that fan out to the read
 address pins of the 128 order-0 register-file rows. The full-size build has
 not been synthesized again on the final RTL.
 
+## Coverage
+
+Every top-level build is compiled with Verilator's `--coverage-line` next to
+`--assert`, so `make test` and `make coverage` share one compile and one run
+per build. The coverage figures are therefore those of the tests in the table
+of measured results, with the assertions on. Each run writes
+`build/sim_<build>/coverage.dat`, and `dv/tb/tkv_coverage.py` merges the
+files of the eight builds with `verilator_coverage`, which also writes
+`build/coverage/merged.info` for lcov. The points of every instance and
+parameter set of a module are added up in its source file, which holds one
+unit. A failing test still counts because it exercised the RTL, but a build
+whose simulation did not finish has no coverage file and fails the target.
+
+Verilator places its points on procedural code only. A line is counted when
+a point spans it, and it is hit when any point that spans it was hit, which
+gives the same lines as the lcov file. The branches are both arms of every
+`if` and every `?:` (continuous assignments included), every `case` item and
+every `else if`. The bound is 90% of lines and 90% of branches in every unit.
+Below it the target fails unless the miss is listed in
+`dv/tb/tkv_coverage_list.py`, and it also fails when a build has no coverage
+file, a record cannot be parsed or an exclusion matches nothing. It then runs
+the cover-point check of the test plan (`dv/tb/tkv_cover.py check`), and it
+fails when that script is missing. Every point never hit is written to
+`build/coverage/report.txt`. `make -C dv coverage` reports on the last run of
+each build without running it again.
+
+The exclusions are listed with their reasons in
+`dv/tb/tkv_coverage_list.py`. They match the source text, not line numbers,
+so they follow the code as it moves, and a row whose code is rewritten
+matches nothing and fails the target until it is refreshed. They are the
+macro models, every `` `ifndef SYNTHESIS `` section (the assertions and the
+shadow state that only they read), two functions that size localparams and
+never run in simulation, and the default arms of the walker and initializer
+state machines. Verilator 5.052 never counts an `if` arm that returns from a
+function, although the arm runs, so the seven such arms are left out too.
+The points of the two functions, the default arms and the uncounted arms are
+held at zero, so the target fails when one of them is hit. No miss is
+listed.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| `tkv_ram` | 100.0% (19 of 19) | 100.0% (10 of 10) |
+| `tkv_bank_ram` | 100.0% (26 of 26) | 100.0% (17 of 17) |
+| `tkv_fifo` | 100.0% (19 of 19) | 100.0% (13 of 13) |
+| `tkv_rr_arb` | 100.0% (18 of 18) | 100.0% (13 of 13) |
+| `tkv_free_queue` | 100.0% (51 of 51) | 100.0% (22 of 22) |
+| `tkv_free_pending` | 100.0% (67 of 67) | 100.0% (22 of 22) |
+| `tkv_free_levels` | 100.0% (43 of 43) | 100.0% (11 of 11) |
+| `tkv_refill_walker` | 100.0% (106 of 106) | 100.0% (32 of 32) |
+| `tkv_free_map` | 100.0% (196 of 196) | 98.4% (61 of 62) |
+| `tkv_mark_buffer` | 100.0% (77 of 77) | 100.0% (24 of 24) |
+| `tkv_order_table` | 100.0% (53 of 53) | 100.0% (21 of 21) |
+| `tkv_rsp_slots` | 100.0% (54 of 54) | 100.0% (18 of 18) |
+| `tkv_frontend` | 100.0% (169 of 169) | 100.0% (39 of 39) |
+| `tkv_split_plan` | 100.0% (53 of 53) | 100.0% (10 of 10) |
+| `tkv_issue` | 98.1% (158 of 161) | 94.4% (51 of 54) |
+| `tkv_split_engine` | 100.0% (95 of 95) | 100.0% (32 of 32) |
+| `tkv_coalesce` | 100.0% (59 of 59) | 100.0% (10 of 10) |
+| `tkv_init` | 100.0% (112 of 112) | 92.5% (37 of 40) |
+| `tkv_watermark` | 100.0% (5 of 5) | 100.0% (2 of 2) |
+| `tkv_err_log` | 100.0% (22 of 22) | 100.0% (14 of 14) |
+| `tkv_regs` | 100.0% (164 of 164) | 100.0% (63 of 63) |
+| `tkv_top` | 100.0% (7 of 7) | 100.0% (2 of 2) |
+
+These figures come from `make coverage` over the eight builds. `tkv_pkg`
+holds no statement. The arms never hit are the starvation bubble of the
+issue unit (three points), an eviction into the staged word of the free map,
+and three `else` arms of the initializer's walk and drain states. The
+default build adds no point that the other seven miss, and it stays in the
+merge because the bound covers every CI build.
+
+Coverage costs time mostly in the C++ compile of each build. On one core,
+with the other build of each pair compiled and run beside it, the default
+build took 536 s with coverage and 467 s without (compile 287 s against
+223 s), and the small build 443 s against 404 s. The merge and the report
+take about 2 s. Coverage therefore adds about 15% to each top-level build.
+Spread over the four jobs of `make -k -j4 ci`, with the default build as the
+longest, we estimate that at one to one and a half minutes. That estimate
+was not taken from a run of the whole CI command.
+
 ## Known issues
 
 - The 533 MHz clock is not met after two whole-design attempts. The best
@@ -182,11 +263,20 @@ not been synthesized again on the final RTL.
 - The fixes made for the third review (free claims and holds at the port,
   the walker bubble, the repeat-grant rule and the reserve of the mark
   buffer) have not yet had a review of their own.
-- The coverage, formal and mutant targets are not set up, although every unit
-  now runs at the top level.
+- The formal and mutant targets are not set up, although every unit now runs
+  at the top level.
+- Line coverage in Verilator has no point in a continuous assignment without
+  a `?:`, and `make coverage` measures no expression, condition or toggle
+  coverage, so a unit at 100% can still hold a condition that no test
+  exercised. The seven `if` arms that return from a function are not
+  measured at all.
+- The top-level tests never evict into the free map's staged word and never
+  take three `else` arms of the initializer's walk and drain states
+  (`make coverage`). Both units are above the bound.
 - The walker bubble that keeps sustained frees from starving a refill is not
-  shown by a test at the top level. The free map unit test shows that a map
-  probed in every cycle never refills.
+  shown by a test at the top level, and `make coverage` finds that the
+  top-level tests never start it (three points of `tkv_issue`). The free map
+  unit test shows that a map probed in every cycle never refills.
 - No RTL assertion checks across the free maps and the order table that no
   block is both free and allocated. The testbench checks it through the
   model's invariants after every request.
