@@ -261,7 +261,7 @@ def main(root: str, builds: list[str]) -> int:
             with open(os.path.join(repo, path), encoding="utf-8") as handle:
                 package = re.search(r"^package\s", handle.read(), re.MULTILINE)
             if package is None:
-                problems.append(f"{unit} has no coverage point, so no build ran it")
+                problems.append(f"{unit} has no coverage point, because no build ran it or it holds continuous assignments only")
             else:
                 rows.append(f"{unit:20s} package with no statement")
             continue
