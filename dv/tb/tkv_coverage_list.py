@@ -79,5 +79,8 @@ EXCLUSIONS = [
     ),
 ]
 
-# Known misses, by (unit, "lines" or "branches"), with the figure and the reason
+# Known misses, by (unit, "lines" or "branches"), each with its reason and
+# the figure measured, such as "the bubble is never started (87.3%)". A listed
+# miss is reported and does not fail, and a listed unit that meets the bound
+# is reported so that its row can be removed.
 KNOWN_MISSES: dict[tuple[str, str], str] = {}
