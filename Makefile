@@ -49,7 +49,29 @@ top:
 	$(MAKE) -C dv targets
 
 # What CI runs, with make -k -j so that the independent parts go side by side
-ci: lint test elab
+ci: lint test elab formal
+
+# SymbiYosys proofs, one solver process each. sby exits nonzero on a failed,
+# undecided or timed-out proof, and the status file must then read PASS.
+SBY ?= sby
+FORMAL_DIR ?= $(BUILD_DIR)/formal
+FORMAL_PROOFS := split_plan free_queue rsp_slots order_table
+FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "formal-$*: $$tool is not on PATH"; exit 1; }; \
+	done
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && TMPDIR=/tmp $(SBY) -f -j1 -d $(FORMAL_DIR)/$* tkv_$*.sby > $(FORMAL_DIR)/$*.log 2>&1 \
+	  || { tail -n 15 $(FORMAL_DIR)/$*.log; echo "formal-$*: FAIL"; exit 1; }
+	@read -r result rest < $(FORMAL_DIR)/$*/status && test "$$result" = PASS \
+	  || { echo "formal-$*: no PASS in $(FORMAL_DIR)/$*/status"; exit 1; }
+	@echo "formal-$*: PASS in $$(grep -o 'Elapsed clock time.*' $(FORMAL_DIR)/$*.log)"
 
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
