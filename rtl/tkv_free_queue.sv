@@ -214,6 +214,61 @@ module tkv_free_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_app_valid && (count_r != qcount_t'(i_pop_n))) |-> (entry_r[count_r-1] < i_app_block))
   else $error("append below the last entry");
+  // Block conservation
+  // Every old entry that no remove, eviction or pop takes out must still be
+  // queued a cycle later, together with the block that an insert, append or
+  // tail adds, and the count must follow. With the order check above this
+  // leaves no room for a lost, created or doubled block.
+  entries_t             keep_block_r;
+  logic     [DEPTH-1:0] keep_valid_r;
+  block_t               added_block_r;
+  logic                 added_valid_r;
+  qcount_t              count_expect_r;
+  logic                 conserve_r;
+  logic                 keep_all;
+  logic                 added_found;
+
+  always_ff @(posedge i_clk) begin
+    conserve_r <= i_rst_n && !i_clear;
+    count_expect_r <= count_r + qcount_t'(i_ins_valid) - qcount_t'(o_evict_valid)
+        - qcount_t'(i_rem_valid) - qcount_t'(i_pop_n) + qcount_t'(i_app_valid)
+        + qcount_t'(i_tail_valid);
+    keep_block_r <= entry_r;
+    for (int i = 0; i < DEPTH; i++) begin
+      keep_valid_r[i] <= valid[i] && (count_t'(i) >= i_pop_n)
+          && !(i_rem_valid && (entry_r[i] == i_op_block))
+          && !(o_evict_valid && (i == DEPTH - 1));
+    end
+    added_valid_r <= i_ins_valid || i_app_valid || i_tail_valid;
+    added_block_r <= i_tail_valid ? i_tail_block : (i_app_valid ? i_app_block : i_op_block);
+  end
+
+  always_comb begin
+    keep_all = 1'b1;
+    added_found = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      logic found;
+      found = 1'b0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (valid[i] && (entry_r[i] == keep_block_r[k])) found = 1'b1;
+      end
+      if (keep_valid_r[k] && !found) keep_all = 1'b0;
+      if (valid[k] && (entry_r[k] == added_block_r)) added_found = 1'b1;
+    end
+  end
+
+  a_count_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conserve_r |-> count_r == count_expect_r)
+  else $error("free queue count does not follow its changes");
+
+  a_entries_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conserve_r |-> keep_all)
+  else $error("free queue lost an entry");
+
+  a_added_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      conserve_r && added_valid_r |-> added_found)
+  else $error("free queue dropped block %0d on its way in", added_block_r);
 `endif
 
 endmodule
