@@ -200,6 +200,59 @@ module tkv_rsp_slots
   ) && $stable(
       o_rsp_page
   ));
+  // Acceptance order and contents
+  // We number every allocation and keep the write of every slot beside the
+  // ring, so a response must be the oldest request and carry exactly its own
+  // write, with the pages beyond the count at zero.
+  logic    [RSP_SLOTS-1:0][RSP_SLOTS:0] order_num_r;
+  logic    [  RSP_SLOTS:0]              in_num_r;
+  logic    [  RSP_SLOTS:0]              out_num_r;
+  status_e [RSP_SLOTS-1:0]              seen_status_r;
+  count_t  [RSP_SLOTS-1:0]              seen_count_r;
+  pages_t  [RSP_SLOTS-1:0]              seen_page_r;
+  logic                                 rsp_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_num_r  <= '0;
+      out_num_r <= '0;
+    end else begin
+      in_num_r  <= in_num_r + (RSP_SLOTS + 1)'(i_alloc);
+      out_num_r <= out_num_r + (RSP_SLOTS + 1)'(release_head);
+    end
+    if (i_alloc) order_num_r[tail_r] <= in_num_r;
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        if (write_hit[j][w]) begin
+          seen_status_r[j] <= i_wr[w].status;
+          seen_count_r[j]  <= i_wr[w].count;
+          seen_page_r[j]   <= i_wr[w].page;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rsp_seen = (o_rsp_status == seen_status_r[head_r]) && (o_rsp_count == seen_count_r[head_r]);
+    for (int e = 0; e < TKV_BATCH_MAX; e++) begin
+      if (count_t'(e) < seen_count_r[head_r]) begin
+        rsp_seen = rsp_seen && (o_rsp_page[e] == seen_page_r[head_r][e]);
+      end else begin
+        rsp_seen = rsp_seen && (o_rsp_page[e] == '0);
+      end
+    end
+  end
+
+  a_rsp_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rsp_valid |-> order_num_r[head_r] == out_num_r);
+
+  a_rsp_written_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> rsp_seen);
+
+  a_oldest_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (in_num_r != out_num_r) && filled_r[head_r] |-> o_rsp_valid);
 `endif
 
 endmodule
