@@ -290,6 +290,49 @@ module tkv_order_table
       check_read, i_check.order
   )))
   else $error("check order, range or alignment broken");
+  // Check against a shadow of the live blocks
+  // The shadow takes every mark in its cycle and every pass from its status,
+  // so a check passes exactly when its own block is live in the shadow, and
+  // a failed check leaves every block as it was.
+  localparam int unsigned LIVE_ORDER_W = (MAX_ORDER > 1) ? $clog2(MAX_ORDER) : 1;
+
+  logic live_r        [MAX_ORDER][NUM_PAGES];
+  logic live_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int m = 0; m < MAX_ORDER; m++) begin
+        for (int p = 0; p < NUM_PAGES; p++) begin
+          live_r[m][p] <= 1'b0;
+        end
+      end
+    end else begin
+      // A mark in the cycle of a pass is younger, so it goes last
+      if (check_valid_r && (o_check_status == ST_OK)) begin
+        live_r[LIVE_ORDER_W'(check_order_r)][check_page_r>>check_order_r] <= 1'b0;
+      end
+      for (int i = 0; i < TKV_BATCH_MAX; i++) begin
+        if (i_mark.valid && i_mark.mask[i]) begin
+          live_r[LIVE_ORDER_W'(i_mark.order)][i_mark.block[i][PAGE_BITS-1:0]] <= 1'b1;
+        end
+      end
+    end
+    live_expect_r <= live_r[LIVE_ORDER_W'(i_check.order)][check_page>>i_check.order]
+        && !(check_valid_r && (o_check_status == ST_OK) && (check_order_r == i_check.order)
+        && (check_page_r == check_page));
+    for (int i = 0; i < TKV_BATCH_MAX; i++) begin
+      if (i_mark.valid && i_mark.mask[i] && (i_mark.order == i_check.order)
+          && (i_mark.block[i][PAGE_BITS-1:0] == (check_page >> i_check.order))) begin
+        live_expect_r <= 1'b1;
+      end
+    end
+  end
+
+  a_check_matches_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> ((o_check_status == ST_OK) == live_expect_r))
+  else $error("check of page %0d at order %0d misses a mark or a clear", check_page_r,
+      check_order_r);
 `endif
 
 endmodule
