@@ -172,4 +172,74 @@ module tkv_split_plan
     end
   end
 
+`ifndef SYNTHESIS
+  // Plan against the policy
+  // A second, plain model of the policy walks the orders upward from k with
+  // exact arithmetic. The planner has no clock, so this is an immediate
+  // assertion, checked whenever the capacity input matches the counts.
+  localparam int unsigned REF_W = TKV_FREE_W + MAX_ORDER + 1;
+
+  typedef logic [REF_W-1:0] ref_t;
+
+  plan_t ref_plan;
+  logic  ref_cap_ok;
+
+  always_comb begin
+    ref_t need;
+    ref_t parts;
+    ref_t blocks;
+    ref_t capacity;
+
+    ref_plan = '0;
+    parts = '0;
+    blocks = '0;
+    ref_plan.order = i_order;
+    ref_plan.count = i_count;
+    ref_plan.read_top = order_t'(MAX_ORDER - 1);
+
+    capacity = '0;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      if (order_t'(j) >= i_order) begin
+        capacity = capacity + (ref_t'(i_free_count[j]) << (order_t'(j) - i_order));
+      end
+    end
+    ref_plan.fits = (capacity >= ref_t'(i_count));
+    ref_cap_ok = (cap_sel == ((capacity > ref_t'(TKV_BATCH_MAX)) ?
+        count_t'(TKV_BATCH_MAX) : count_t'(capacity)));
+
+    need = ref_t'(i_count);
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      if (ref_plan.fits && (order_t'(j) >= i_order) && (need != '0)
+          && (i_free_count[j] != '0)) begin
+        parts  = ref_t'(1) << (order_t'(j) - i_order);
+        blocks = (need + parts - ref_t'(1)) >> (order_t'(j) - i_order);
+        if (blocks > ref_t'(i_free_count[j])) begin
+          blocks = ref_t'(i_free_count[j]);
+        end
+        ref_plan.take[j] = count_t'(blocks);
+        if (blocks * parts >= need) begin
+          ref_plan.src_order = order_t'(j);
+          ref_plan.src_used = parts_t'(need - (blocks - ref_t'(1)) * parts);
+          ref_plan.read_top = order_t'(j);
+          need = '0;
+        end else begin
+          need = need - blocks * parts;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if ((i_order < order_t'(MAX_ORDER)) && (i_count != '0)
+        && (i_count <= count_t'(TKV_BATCH_MAX)) && ref_cap_ok) begin
+      a_plan_policy :
+      assert ((o_plan.fits == ref_plan.fits) && (o_plan.order == ref_plan.order)
+          && (o_plan.count == ref_plan.count) && (o_plan.take == ref_plan.take)
+          && (o_plan.read_top == ref_plan.read_top) && (!ref_plan.fits
+          || ((o_plan.src_order == ref_plan.src_order) && (o_plan.src_used == ref_plan.src_used))))
+      else $error("plan of %0d blocks at order %0d differs from the policy", i_count, i_order);
+    end
+  end
+`endif
+
 endmodule
