@@ -405,6 +405,140 @@ module tkv_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n) unanswered_r < WAIT_W'(ANSWER_LIMIT));
   end
 
+  // Exclusive ownership of every page
+  // We follow every page through the micro-ops at the map and table ports.
+  // A page is free from its insert to its pop or remove, live from its mark
+  // to the passed check of its block, and neither in between. A free block
+  // may only land on pages that are neither free nor live, unless a remove
+  // or pop of the same cycle takes them out first, as in a merge or a split
+  // tail, and a mark only on pages in between.
+  localparam int unsigned OWN_PAGE_W = $clog2(NUM_PAGES);
+
+  typedef enum logic [1:0] {
+    OWN_NONE = 2'd0,
+    OWN_FREE = 2'd1,
+    OWN_LIVE = 2'd2
+  } own_e;
+
+  own_e   own_r           [NUM_PAGES];
+  check_t own_check_r;
+  logic   own_overlap_r;
+  logic   own_free_live_r;
+  logic   own_lost_r;
+
+  function automatic logic [OWN_PAGE_W-1:0] own_page(block_t block, int m, int q);
+    return OWN_PAGE_W'((32'(block) << m) + 32'(q));
+  endfunction
+
+  function automatic logic own_taken_now(logic [OWN_PAGE_W-1:0] page);
+    logic taken;
+    taken = 1'b0;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)
+          && ((page >> m) == OWN_PAGE_W'(map_upd[m].block))) begin
+        taken = 1'b1;
+      end
+      for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
+        if ((count_t'(i) < pop_n[m]) && ((page >> m) == OWN_PAGE_W'(queue_block[m][i]))) begin
+          taken = 1'b1;
+        end
+      end
+    end
+    return taken;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    own_overlap_r   <= 1'b0;
+    own_free_live_r <= 1'b0;
+    own_lost_r      <= 1'b0;
+    if (!i_rst_n) begin
+      own_check_r.valid <= 1'b0;
+    end else begin
+      own_check_r <= check;
+    end
+
+    if (!i_rst_n || init_clear) begin
+      for (int p = 0; p < NUM_PAGES; p++) begin
+        own_r[p] <= OWN_NONE;
+      end
+    end else begin
+      // Pops and removes
+      for (int m = 0; m < MAX_ORDER; m++) begin
+        for (int q = 0; q < (1 << m); q++) begin
+          if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)) begin
+            if (own_r[own_page(map_upd[m].block, m, q)] != OWN_FREE) own_lost_r <= 1'b1;
+            own_r[own_page(map_upd[m].block, m, q)] <= OWN_NONE;
+          end
+          for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
+            if (count_t'(i) < pop_n[m]) begin
+              if (own_r[own_page(queue_block[m][i], m, q)] != OWN_FREE) own_lost_r <= 1'b1;
+              own_r[own_page(queue_block[m][i], m, q)] <= OWN_NONE;
+            end
+          end
+        end
+      end
+
+      // Passed checks
+      if (own_check_r.valid && (check_status == ST_OK)) begin
+        for (int q = 0; q < (1 << own_check_r.order); q++) begin
+          if (own_r[own_page(own_check_r.page, 0, q)] != OWN_LIVE) own_lost_r <= 1'b1;
+          own_r[own_page(own_check_r.page, 0, q)] <= OWN_NONE;
+        end
+      end
+
+      // Inserts, split tails included
+      for (int m = 0; m < MAX_ORDER; m++) begin
+        for (int q = 0; q < (1 << m); q++) begin
+          if (map_upd[m].valid && (map_upd[m].kind == UPD_INSERT)) begin
+            case (own_r[own_page(map_upd[m].block, m, q)])
+              OWN_LIVE: own_free_live_r <= 1'b1;
+              OWN_FREE: begin
+                if (!own_taken_now(own_page(map_upd[m].block, m, q))) begin
+                  own_overlap_r <= 1'b1;
+                end
+              end
+              default: ;
+            endcase
+            own_r[own_page(map_upd[m].block, m, q)] <= OWN_FREE;
+          end
+          if (tail_valid[m]) begin
+            case (own_r[own_page(tail_block[m], m, q)])
+              OWN_LIVE: own_free_live_r <= 1'b1;
+              OWN_FREE: begin
+                if (!own_taken_now(own_page(tail_block[m], m, q))) own_overlap_r <= 1'b1;
+              end
+              default: ;
+            endcase
+            own_r[own_page(tail_block[m], m, q)] <= OWN_FREE;
+          end
+        end
+      end
+
+      // Marks
+      for (int i = 0; i < TKV_BATCH_MAX; i++) begin
+        if (mark.valid && mark.mask[i]) begin
+          for (int q = 0; q < (1 << mark.order); q++) begin
+            if (own_r[own_page(mark.block[i], int'(mark.order), q)] != OWN_NONE) begin
+              own_free_live_r <= 1'b1;
+            end
+            own_r[own_page(mark.block[i], int'(mark.order), q)] <= OWN_LIVE;
+          end
+        end
+      end
+    end
+  end
+
+  a_free_blocks_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_overlap_r)
+  else $error("free block inserted over a free page");
+
+  a_free_not_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_free_live_r)
+  else $error("page both free and allocated");
+
+  a_owned_on_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_lost_r)
+  else $error("pop, remove or passed check of a page not held that way");
 `endif
 
 endmodule
