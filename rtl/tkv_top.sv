@@ -464,13 +464,15 @@ module tkv_top
     end else begin
       // Pops and removes
       for (int m = 0; m < MAX_ORDER; m++) begin
-        for (int q = 0; q < (1 << m); q++) begin
-          if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)) begin
+        if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)) begin
+          for (int q = 0; q < (1 << m); q++) begin
             if (own_r[own_page(map_upd[m].block, m, q)] != OWN_FREE) own_lost_r <= 1'b1;
             own_r[own_page(map_upd[m].block, m, q)] <= OWN_NONE;
           end
-          for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
-            if (count_t'(i) < pop_n[m]) begin
+        end
+        for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
+          if (count_t'(i) < pop_n[m]) begin
+            for (int q = 0; q < (1 << m); q++) begin
               if (own_r[own_page(queue_block[m][i], m, q)] != OWN_FREE) own_lost_r <= 1'b1;
               own_r[own_page(queue_block[m][i], m, q)] <= OWN_NONE;
             end
@@ -488,20 +490,20 @@ module tkv_top
 
       // Inserts, split tails included
       for (int m = 0; m < MAX_ORDER; m++) begin
-        for (int q = 0; q < (1 << m); q++) begin
-          if (map_upd[m].valid && (map_upd[m].kind == UPD_INSERT)) begin
+        if (map_upd[m].valid && (map_upd[m].kind == UPD_INSERT)) begin
+          for (int q = 0; q < (1 << m); q++) begin
             case (own_r[own_page(map_upd[m].block, m, q)])
               OWN_LIVE: own_free_live_r <= 1'b1;
               OWN_FREE: begin
-                if (!own_taken_now(own_page(map_upd[m].block, m, q))) begin
-                  own_overlap_r <= 1'b1;
-                end
+                if (!own_taken_now(own_page(map_upd[m].block, m, q))) own_overlap_r <= 1'b1;
               end
               default: ;
             endcase
             own_r[own_page(map_upd[m].block, m, q)] <= OWN_FREE;
           end
-          if (tail_valid[m]) begin
+        end
+        if (tail_valid[m]) begin
+          for (int q = 0; q < (1 << m); q++) begin
             case (own_r[own_page(tail_block[m], m, q)])
               OWN_LIVE: own_free_live_r <= 1'b1;
               OWN_FREE: begin
