@@ -548,6 +548,29 @@ module tkv_issue
   no_fire_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop);
 
+  // Progress of a free at the head
+  // Once no map from its order up is busy and the initializer sends nothing,
+  // only a walker bubble can hold a free, and a bubble lasts at most
+  // BUBBLE_CYCLES cycles.
+  localparam int unsigned FREE_WAIT_W = $clog2(BUBBLE_CYCLES + 2);
+
+  logic [FREE_WAIT_W-1:0] free_wait_r;
+  logic                   free_clear_to_go;
+
+  assign free_clear_to_go = i_op_valid && (i_op.op == OP_FREE) && !i_clear && !i_init_blk.valid
+      && ((i_map_busy & free_mask) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !free_clear_to_go || o_free_fire) begin
+      free_wait_r <= '0;
+    end else if (free_wait_r != '1) begin
+      free_wait_r <= free_wait_r + 1'b1;
+    end
+  end
+
+  a_free_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_clear_to_go && (free_wait_r == FREE_WAIT_W'(BUBBLE_CYCLES)) |-> o_free_fire);
 `endif
 
 endmodule
