@@ -78,7 +78,7 @@ The ports, registers and behaviour are specified in
 
 ## Testing
 
-The test command is `make -k -j4 ci`, which runs three targets. `.ci/run`
+The test command is `make -k -j4 ci`, which runs four targets. `.ci/run`
 installs cocotb and pytest in a virtual environment and then runs it.
 
 | Target | What it runs |
@@ -86,6 +86,7 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and the C header through the C compiler |
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of four units (see below), which fail on a failed, undecided or timed-out proof |
 | `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
 | `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
 
@@ -154,6 +155,49 @@ most of the slack is lost on unbuffered nets that fan out to the read
 address pins of the 128 order-0 register-file rows. The full-size build has
 not been synthesized again on the final RTL.
 
+### Formal proofs
+
+`make formal` runs one SymbiYosys job per unit from `dv/formal/`, each with a
+single solver process and a time-out of 280 seconds. Every harness drives
+the unit through its ports under the rules that its neighbours keep, and
+checks it against a model of its own written from the documents, so the
+proofs do not depend on the unit's internal signals. Each property is also
+an assertion at the end of the RTL module concerned, so it runs in every
+Verilator test. The times are from one run of `make formal` on one core,
+5 minutes in all.
+
+| Unit | Property | Engine | Kind | Time |
+| --- | --- | --- | --- | --- |
+| `tkv_split_plan` | The plan equals the allocation policy for every order, count and free count | smtbmc bitwuzla | full (the planner has no state) | 7 s |
+| `tkv_free_queue` | Entries stay sorted without duplicates, the count follows every insert, eviction, remove, pop, append and tail, and a tracked block is queued exactly when it should be | smtbmc bitwuzla | full, 2-step induction | 137 s |
+| `tkv_rsp_slots` | Responses leave oldest first with exactly the tag, status, count and pages written, the oldest filled slot is always offered, and the free slot and pending flags agree with the record | smtbmc yices | bounded, 10 steps | 81 s |
+| `tkv_order_table` | A check of a tracked block passes exactly when the block is live, so no pending mark or clear is missed and no failed check clears anything | smtbmc bitwuzla | bounded, 9 steps | 71 s |
+
+The slot ring runs at three slots, TAG_W 4 and two data bits per page, and
+the order table at 256 pages and MAX_ORDER 4 with marks of up to two
+blocks, which keeps the solvers fast. We rely on every slot, page bit and
+mark block being built by the same loop in the RTL, so the paths left out
+are copies of those proved. Each `.sby` file states why its depth covers the
+property. Every proof was seen to fail on a one-line fault planted in a
+copy of the RTL.
+
+The following are not proved. They are checked by RTL assertions in
+simulation only.
+
+- The front end's claim counts and the allocation turn (`a_claim_no_wrap`,
+  `a_fair_acceptance` in `tkv_frontend`) and the order and single write of
+  every response at the top level (`a_response_in_order`, `a_written_once`
+  in `tkv_top`).
+- Exclusive ownership across the free maps and the order table
+  (`a_free_blocks_apart`, `a_free_not_live` and `a_owned_on_release` in
+  `tkv_top`). The smallest top level has 2^12 pages and takes 1,124 cycles
+  to initialize, far beyond what a bounded proof from reset can reach.
+- Progress of a free at the head of the issue queue (`a_free_progress` in
+  `tkv_issue`). Once no map from its order up is busy and the initializer
+  sends nothing, it fires within four cycles, because a walker bubble holds
+  it for at most three. No bound is asserted for an allocation at the head,
+  whose wait for a refill depends on the pool.
+
 ## Known issues
 
 - The 533 MHz clock is not met after two whole-design attempts. The best
@@ -182,14 +226,14 @@ not been synthesized again on the final RTL.
 - The fixes made for the third review (free claims and holds at the port,
   the walker bubble, the repeat-grant rule and the reserve of the mark
   buffer) have not yet had a review of their own.
-- The coverage, formal and mutant targets are not set up, although every unit
-  now runs at the top level.
+- The coverage and mutant targets are not set up. The formal target leaves
+  out the front end, the issue unit's progress and the ownership across the
+  free maps and the order table, which run as assertions in simulation only.
+- The slot ring and order table proofs are bounded. The order table proof
+  does not reach a full mark buffer.
 - The walker bubble that keeps sustained frees from starving a refill is not
   shown by a test at the top level. The free map unit test shows that a map
   probed in every cycle never refills.
-- No RTL assertion checks across the free maps and the order table that no
-  block is both free and allocated. The testbench checks it through the
-  model's invariants after every request.
 - The mark buffer alone misses its unit timing by 12 ps from `i_check` to
   `o_hit` with the unit's port budgets (`make synth-unit-tkv_mark_buffer`).
   Inside the order table that output is registered and meets timing.
