@@ -3,15 +3,16 @@
 // A slot is taken at acceptance, filled once by whichever unit answers the
 // request, and leaves on the response channel when it is the oldest slot and
 // filled. Slots are used in ring order, so responses leave in acceptance order
-// while the engine may fill them in any order. Pages are stored only by a write
-// with a nonzero count and are masked by the count on the way out, so writers
-// that never carry pages stay off the page registers.
+// while the engine may fill them in any order. Only one writer carries pages,
+// and a per-slot flag says whether the slot's pages were loaded by the last
+// write, so the head select needs no compare against the count.
 module tkv_rsp_slots
   import tkv_pkg::*;
 #(
     parameter int unsigned TAG_W = 8,
     parameter int unsigned RSP_SLOTS = 2,
-    parameter int unsigned WRITERS = 3
+    parameter int unsigned WRITERS = 3,
+    parameter int unsigned PAGE_WRITER = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,7 +21,7 @@ module tkv_rsp_slots
     input  logic              i_alloc,
     input  logic  [TAG_W-1:0] i_alloc_tag,
     output slot_t             o_alloc_slot,
-    output logic              o_free_next,
+    output logic              o_slot_free,
 
     // Slot writes, already filtered to this stream
     input rsp_wr_t [WRITERS-1:0] i_wr,
@@ -50,6 +51,8 @@ module tkv_rsp_slots
   logic    [RSP_SLOTS-1:0]              used_nxt;
   logic    [RSP_SLOTS-1:0]              filled_r;
   logic    [RSP_SLOTS-1:0]              filled_nxt;
+  logic    [RSP_SLOTS-1:0]              pages_r;
+  logic    [RSP_SLOTS-1:0]              pages_nxt;
 
   // Slot payload, not reset
   logic    [RSP_SLOTS-1:0][  TAG_W-1:0] tag_r;
@@ -59,10 +62,8 @@ module tkv_rsp_slots
 
   logic                                 release_head;
   logic    [RSP_SLOTS-1:0][WRITERS-1:0] write_hit;
-  logic    [RSP_SLOTS-1:0][WRITERS-1:0] page_hit;
   status_e [RSP_SLOTS-1:0]              write_status;
   count_t  [RSP_SLOTS-1:0]              write_count;
-  pages_t  [RSP_SLOTS-1:0]              write_page;
   logic    [RSP_SLOTS-1:0]              write_en;
   logic    [RSP_SLOTS-1:0]              page_en;
 
@@ -74,24 +75,21 @@ module tkv_rsp_slots
 
   // Slot writes
   //
-  // At most one writer hits a slot in a cycle, so the write data is an AND-OR
-  // of the hits. A write with a count of zero leaves the page registers alone,
-  // because the output masks every page at and beyond the count.
+  // At most one writer hits a slot in a cycle, so status and count are an
+  // AND-OR of the hits. The page registers have the page writer alone and
+  // load on its writes with a nonzero count.
   always_comb begin
     for (int j = 0; j < RSP_SLOTS; j++) begin
       write_status[j] = status_e'('0);
       write_count[j]  = '0;
-      write_page[j]   = '0;
       for (int w = 0; w < WRITERS; w++) begin
         write_hit[j][w] = i_wr[w].valid && (i_wr[w].slot == slot_t'(j));
-        page_hit[j][w] = write_hit[j][w] && (i_wr[w].count != '0);
         write_status[j] =
             status_e'(write_status[j] | (i_wr[w].status & {$bits(status_e) {write_hit[j][w]}}));
         write_count[j] = write_count[j] | (i_wr[w].count & {TKV_COUNT_W{write_hit[j][w]}});
-        write_page[j] = write_page[j] | (i_wr[w].page & {$bits(pages_t) {page_hit[j][w]}});
       end
       write_en[j] = |write_hit[j];
-      page_en[j]  = |page_hit[j];
+      page_en[j]  = write_hit[j][PAGE_WRITER] && (i_wr[PAGE_WRITER].count != '0);
     end
   end
 
@@ -101,6 +99,7 @@ module tkv_rsp_slots
     tail_nxt   = tail_r;
     used_nxt   = used_r;
     filled_nxt = filled_r;
+    pages_nxt  = pages_r;
 
     if (release_head) begin
       used_nxt[head_r]   = 1'b0;
@@ -114,7 +113,10 @@ module tkv_rsp_slots
     end
 
     for (int j = 0; j < RSP_SLOTS; j++) begin
-      if (write_en[j]) filled_nxt[j] = 1'b1;
+      if (write_en[j]) begin
+        filled_nxt[j] = 1'b1;
+        pages_nxt[j]  = page_en[j];
+      end
     end
   end
 
@@ -124,11 +126,13 @@ module tkv_rsp_slots
       tail_r   <= '0;
       used_r   <= '0;
       filled_r <= '0;
+      pages_r  <= '0;
     end else begin
       head_r   <= head_nxt;
       tail_r   <= tail_nxt;
       used_r   <= used_nxt;
       filled_r <= filled_nxt;
+      pages_r  <= pages_nxt;
     end
   end
 
@@ -139,14 +143,14 @@ module tkv_rsp_slots
         status_r[j] <= write_status[j];
         count_r[j]  <= write_count[j];
       end
-      if (page_en[j]) page_r[j] <= write_page[j];
+      if (page_en[j]) page_r[j] <= i_wr[PAGE_WRITER].page;
     end
   end
 
-  // The tail slot is free unless the ring is full, and a full ring frees its
-  // head, which is the tail, when the head response is taken.
+  // The tail slot is free unless the ring is full. A slot released in this
+  // cycle is counted free from the next one.
   assign o_alloc_slot = slot_t'(tail_r);
-  assign o_free_next  = !used_r[tail_r] || release_head;
+  assign o_slot_free  = !used_r[tail_r];
   assign o_pending    = |(used_r & ~filled_r);
 
   assign o_rsp_valid  = used_r[head_r] && filled_r[head_r];
@@ -154,15 +158,13 @@ module tkv_rsp_slots
   assign o_rsp_status = status_r[head_r];
   assign o_rsp_count  = count_r[head_r];
 
-  // Pages at and beyond the count read as zero. The mask is folded into the
-  // head select, so each page bit costs one AND-OR over the slots.
+  // A response without pages reads zero through the flag, and entries at and
+  // beyond the count were written as zero by the page writer.
   always_comb begin
     o_rsp_page = '0;
-    for (int e = 0; e < TKV_BATCH_MAX; e++) begin
-      for (int j = 0; j < RSP_SLOTS; j++) begin
-        if ((head_r == INDEX_W'(j)) && (count_t'(e) < count_r[j])) begin
-          o_rsp_page[e] = o_rsp_page[e] | page_r[j][e];
-        end
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      if ((head_r == INDEX_W'(j)) && pages_r[j]) begin
+        o_rsp_page = o_rsp_page | page_r[j];
       end
     end
   end
@@ -183,6 +185,22 @@ module tkv_rsp_slots
       a_write_slot_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        i_wr[w].valid |-> i_wr[w].slot < slot_t'(RSP_SLOTS));
+    end
+  end
+
+  // Only the page writer writes a count, and no page at or beyond it
+  for (genvar w = 0; w < WRITERS; w++) begin : g_check_pages
+    if (w == PAGE_WRITER) begin : g_page_writer
+      for (genvar e = 0; e < TKV_BATCH_MAX; e++) begin : g_entry
+        a_page_zero_past_count :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                         i_wr[w].valid && (count_t'(e) >= i_wr[w].count) |->
+                         i_wr[w].page[e] == '0);
+      end
+    end else begin : g_other
+      a_no_pages :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_wr[w].valid |-> i_wr[w].count == '0);
     end
   end
 
