@@ -1,11 +1,12 @@
 // Stream front end
 //
-// One stream per cycle is granted round-robin and accepted in the next cycle
-// through a registered ready. A request that would have to wait inside for
-// queue entries, a busy unit or a response slot is held at the port instead,
-// and once round-robin reaches a held allocation no other stream's allocation
-// is granted until it is taken. At acceptance we decode the request, take a
-// slot in the stream's response ring, and either push the operation into the
+// Every stream's payload is decoded into a register in the cycle it is
+// presented, and the grant of the next cycle reads only those decodes and the
+// registered room, claims and busy flags, so no path runs from a request valid
+// through the claim arithmetic into the arbiter. A stream alone at the port is
+// granted on a short decode of its fresh payload instead, or keeps its ready
+// for one more request when any request could go ahead. At acceptance we take
+// a slot in the stream's response ring, and either push the operation into the
 // issue queue or answer a decode error on the spot.
 module tkv_frontend
   import tkv_pkg::*;
@@ -50,6 +51,14 @@ module tkv_frontend
     output op_t  o_op,
     input  logic i_op_pop,
 
+    // Fires of the issue unit, which end the claims. Only the op, order and
+    // count of the fired operation are read.
+    input logic i_alloc_fire,
+    input logic i_free_fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t  i_fire_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Slot writes from the engines
     input rsp_wr_t i_split_rsp,
     input rsp_wr_t i_merge_rsp,
@@ -61,7 +70,8 @@ module tkv_frontend
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned POOL_LOG2 = $clog2(NUM_PAGES);
-  localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned ORDER_CODES = 1 << TKV_ORDER_W;
+  localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
 
   // Slot writers of every stream
   localparam int unsigned WR_DECODE = 0;
@@ -69,25 +79,58 @@ module tkv_frontend
   localparam int unsigned WR_MERGE = 2;
   localparam int unsigned WRITERS = 3;
 
-  // Queue entries claimed by accepted requests, at most a full batch for
-  // every issue queue entry and one entry for each free in X1 and X2
-  localparam int unsigned FREE_STAGES = 2;
-  localparam int unsigned CLAIM_W = $clog2(QUEUE_DEPTH * TKV_BATCH_MAX + FREE_STAGES + 1);
-  localparam int unsigned LEFT_W = CLAIM_W + 2;
+  // Claims cover a full batch for every issue queue entry, the issue slot,
+  // the fired allocation and the request in acceptance, and one entry for
+  // each free in X1 to X3.
+  localparam int unsigned FREE_STAGES = 3;
+  localparam int unsigned ALLOC_HOLDERS = QUEUE_DEPTH + 3;
+  localparam int unsigned CLAIM_W = $clog2(ALLOC_HOLDERS * TKV_BATCH_MAX + FREE_STAGES + 1);
+  localparam int unsigned DIFF_W = CLAIM_W + 2;
+
+  // Spare room is kept saturated at one below the negated batch limit, which
+  // holds every request as surely as any lower value.
+  localparam int unsigned SPARE_FLOOR = TKV_BATCH_MAX + 1;
+  localparam int unsigned SPARE_W = $clog2(SPARE_FLOOR) + 1;
+  localparam int unsigned LEFT_W = SPARE_W + 1;
+  localparam int unsigned FIT_LEAVES = 1 << TKV_ORDER_W;
+  localparam int unsigned WIDE_FIT_W = TKV_COUNT_W + PART_BITS;
   localparam int unsigned OUT_W = $clog2(RSP_SLOTS + 1);
-  localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
 
   typedef logic [MAX_ORDER-1:0][TKV_COUNT_W-1:0] need_t;
   typedef logic [CLAIM_W-1:0] claim_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [SPARE_W-1:0] spare_t;
   typedef logic signed [LEFT_W-1:0] left_t;
   typedef logic [OUT_W-1:0] out_t;
 
-  // Request fields that enter the engine, decode errors aside from free pages
-  function automatic logic enters_engine(logic [1:0] op, order_t order, count_t count);
-    if ((op_e'(op) == OP_RSVD) || (order >= order_t'(MAX_ORDER))) begin
-      return 1'b0;
+  // Decode of one request payload
+  typedef struct packed {
+    need_t                claim;
+    logic                 alloc;
+    logic                 free;
+    logic                 turn;
+    logic [MAX_ORDER-1:0] touched;
+    logic [MAX_ORDER-1:0] removes;
+  } decode_t;
+
+  // Decode errors, first match wins
+  function automatic status_e status_of(logic [1:0] op, order_t order, count_t count,
+                                        req_page_t page);
+    req_page_t align_mask;
+    for (int b = 0; b < TKV_REQ_PAGE_W; b++) begin
+      align_mask[b] = (b < int'(order));
     end
-    return (op_e'(op) != OP_BATCH) || ((count != '0) && (count <= count_t'(TKV_BATCH_MAX)));
+    if ((op_e'(op) == OP_RSVD) || (order >= order_t'(MAX_ORDER)) ||
+        ((op_e'(op) == OP_BATCH) && ((count == '0) || (count > count_t'(TKV_BATCH_MAX))))) begin
+      return ST_BAD_REQUEST;
+    end
+    if ((op_e'(op) == OP_FREE) && (page[TKV_REQ_PAGE_W-1:POOL_LOG2] != '0)) begin
+      return ST_BAD_RANGE;
+    end
+    if ((op_e'(op) == OP_FREE) && ((page & align_mask) != '0)) begin
+      return ST_MISALIGNED;
+    end
+    return ST_OK;
   endfunction
 
   // Queue entries that an allocation can take at every order. Order k+d gives
@@ -95,10 +138,7 @@ module tkv_frontend
   function automatic need_t need_of(logic [1:0] op, order_t order, count_t count);
     need_t  need;
     count_t blocks;
-    need = '0;
-    if (!enters_engine(op, order, count) || (op_e'(op) == OP_FREE)) begin
-      return need;
-    end
+    need   = '0;
     blocks = (op_e'(op) == OP_ALLOC) ? count_t'(1) : count;
     for (int j = 0; j < MAX_ORDER; j++) begin
       if (order_t'(j) >= order) begin
@@ -113,117 +153,483 @@ module tkv_frontend
     return need;
   endfunction
 
-  // Queue entries that a free can remove as buddies, one at every order it
-  // probes
-  function automatic need_t removes_of(order_t order);
-    need_t removes;
+  // Orders where a free can remove a buddy, one entry at each order it probes
+  function automatic logic [MAX_ORDER-1:0] removes_of(order_t order);
+    logic [MAX_ORDER-1:0] removes;
     for (int j = 0; j < MAX_ORDER; j++) begin
-      removes[j] = count_t'((order_t'(j) >= order) && (j < MAX_ORDER - 1));
+      removes[j] = (order_t'(j) >= order) && (j < MAX_ORDER - 1);
     end
     return removes;
   endfunction
 
-  // Entries claimed by a request in the issue queue
-  function automatic need_t claim_of(op_e op, order_t order, count_t count);
-    if (op == OP_FREE) begin
-      return removes_of(order);
+  function automatic need_t removes_claim(logic [MAX_ORDER-1:0] removes);
+    need_t claim;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      claim[j] = count_t'(removes[j]);
     end
-    return need_of(op, order, count);
+    return claim;
   endfunction
 
-  // Stream order starting at the round-robin priority
+  function automatic decode_t decode_of(logic [1:0] op, order_t order, count_t count,
+                                        req_page_t page);
+    decode_t decode;
+    logic    enters;
+    enters         = (status_of(op, order, count, page) == ST_OK);
+    decode.turn    = (op_e'(op) == OP_ALLOC) || (op_e'(op) == OP_BATCH);
+    decode.alloc   = enters && decode.turn;
+    decode.free    = enters && (op_e'(op) == OP_FREE);
+    decode.removes = decode.free ? removes_of(order) : '0;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      decode.touched[j] = enters && (order_t'(j) >= order);
+    end
+    decode.claim = '0;
+    if (decode.alloc) begin
+      decode.claim = need_of(op, order, count);
+    end else if (decode.free) begin
+      decode.claim = removes_claim(decode.removes);
+    end
+    return decode;
+  endfunction
+
+  // First request at or above the priority mask, else the first of all
   function automatic logic [NUM_STREAMS-1:0] first_from(logic [NUM_STREAMS-1:0] request,
-                                                        logic [STREAM_IDX_W-1:0] start);
-    logic [NUM_STREAMS-1:0] first;
-    logic                   found;
-    first = '0;
-    found = 1'b0;
-    for (int i = 0; i < NUM_STREAMS; i++) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (!found && request[s] && (s == int'(start) + i || s == int'(start) + i - NUM_STREAMS))
-        begin
-          first[s] = 1'b1;
-          found    = 1'b1;
-        end
+                                                        logic [NUM_STREAMS-1:0] above);
+    logic [NUM_STREAMS-1:0] upper;
+    logic [NUM_STREAMS-1:0] first_upper;
+    logic [NUM_STREAMS-1:0] first_any;
+    logic                   upper_seen;
+    logic                   any_seen;
+    upper      = request & above;
+    upper_seen = 1'b0;
+    any_seen   = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      first_upper[s] = upper[s] && !upper_seen;
+      first_any[s]   = request[s] && !any_seen;
+      upper_seen     = upper_seen || upper[s];
+      any_seen       = any_seen || request[s];
+    end
+    return (upper != '0) ? first_upper : first_any;
+  endfunction
+
+  // Streams above the one granted, the priority after a grant
+  function automatic logic [NUM_STREAMS-1:0] above_of(logic [NUM_STREAMS-1:0] grant);
+    logic [NUM_STREAMS-1:0] above;
+    logic                   seen;
+    seen = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      above[s] = seen;
+      seen     = seen || grant[s];
+    end
+    return above;
+  endfunction
+
+  // Smallest of the leaves, in a balanced tree
+  function automatic count_t smallest(count_t [FIT_LEAVES-1:0] leaves);
+    count_t [FIT_LEAVES-1:0] level;
+    level = leaves;
+    for (int width = FIT_LEAVES >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = (level[2*i+1] < level[2*i]) ? level[2*i+1] : level[2*i];
       end
     end
-    return first;
+    return level[0];
   endfunction
 
-  // Grant and acceptance
-  logic      [   NUM_STREAMS-1:0]                ready_r;
-  logic      [   NUM_STREAMS-1:0]                ready_nxt;
-  logic      [   NUM_STREAMS-1:0]                accept;
-  logic                                          accept_any;
-  logic      [   NUM_STREAMS-1:0]                eligible;
-  logic      [   NUM_STREAMS-1:0]                grant;
-  logic      [  STREAM_IDX_W-1:0]                grant_index;
-  logic                                          queue_room;
-  logic      [   NUM_STREAMS-1:0]                slot_free_next;
+  // Registered decode of every stream
+  decode_t   [  NUM_STREAMS-1:0]                 dec_r;
+  decode_t   [  NUM_STREAMS-1:0]                 dec_nxt;
+  logic      [  NUM_STREAMS-1:0]                 known_r;
+  logic      [  NUM_STREAMS-1:0]                 live;
 
-  // Port hold
-  claim_t    [     MAX_ORDER-1:0]                claim_r;
-  claim_t    [     MAX_ORDER-1:0]                claim_nxt;
-  need_t                                         push_need;
-  need_t                                         pop_need;
+  // Grant and acceptance
+  logic      [  NUM_STREAMS-1:0]                 ready_r;
+  logic      [  NUM_STREAMS-1:0]                 ready_nxt;
+  logic                                          repeat_r;
+  logic      [  NUM_STREAMS-1:0]                 repeat_taken_r;
+  logic      [  NUM_STREAMS-1:0]                 accept;
+  logic                                          accept_any;
+  logic      [  NUM_STREAMS-1:0]                 acc_select;
+  logic                                          acc_charged;
+  logic      [  NUM_STREAMS-1:0]                 eligible;
+  logic      [  NUM_STREAMS-1:0]                 arb_grant;
+  logic      [  NUM_STREAMS-1:0]                 fresh_grant;
+  logic      [  NUM_STREAMS-1:0]                 repeat_grant;
+  logic      [  NUM_STREAMS-1:0]                 alone;
+  logic                                          queue_room;
+  logic                                          grant_open;
+
+  // Claims and room
+  claim_t    [    MAX_ORDER-1:0]                 claim_r;
+  claim_t    [    MAX_ORDER-1:0]                 claim_nxt;
+  need_t                                         acc_claim;
+  need_t                                         fired_need_r;
+  logic                                          fired_valid_r;
   need_t                                         free_release;
-  logic      [   FREE_STAGES-1:0]                free_stage_r;
-  order_t    [   FREE_STAGES-1:0]                free_order_r;
-  left_t     [     MAX_ORDER-1:0]                room_left;
-  logic                                          spare_room;
-  logic      [   NUM_STREAMS-1:0]                stream_turn;
-  logic      [   NUM_STREAMS-1:0]                stream_hold;
-  logic      [   NUM_STREAMS-1:0]                free_starves;
-  logic      [   NUM_STREAMS-1:0][MAX_ORDER-1:0] stream_short;
-  logic      [   NUM_STREAMS-1:0]                slot_ok;
-  logic      [   NUM_STREAMS-1:0]                others_valid;
-  logic      [   NUM_STREAMS-1:0]                repeat_grant;
-  logic      [   NUM_STREAMS-1:0]                turn_ok;
-  logic      [   NUM_STREAMS-1:0]                first_alloc;
-  logic      [   NUM_STREAMS-1:0]                rsp_stalled;
-  logic      [  STREAM_IDX_W-1:0]                alloc_turn_r;
-  logic      [  STREAM_IDX_W-1:0]                alloc_turn_nxt;
-  out_t      [   NUM_STREAMS-1:0]                outstanding_r;
-  logic      [   NUM_STREAMS-1:0]                release_rsp;
+  logic      [  FREE_STAGES-1:0]                 free_stage_r;
+  order_t    [  FREE_STAGES-1:0]                 free_order_r;
+  spare_t    [    MAX_ORDER-1:0]                 spare_r;
+  spare_t    [    MAX_ORDER-1:0]                 spare_nxt;
+  logic      [    MAX_ORDER-1:0]                 stocked_r;
+  left_t     [    MAX_ORDER-1:0]                 room_left;
+  logic                                          spare_full;
+
+  // Holds and turns
+  logic      [  NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
+  logic      [  NUM_STREAMS-1:0]                 stream_hold;
+  logic      [  NUM_STREAMS-1:0]                 turn_ok;
+  logic      [  NUM_STREAMS-1:0]                 known_turn;
+  logic      [  NUM_STREAMS-1:0]                 owner;
+  logic      [  NUM_STREAMS-1:0]                 owner_r;
+  logic      [  NUM_STREAMS-1:0]                 turn_above_r;
+  logic      [  NUM_STREAMS-1:0]                 turn_above_nxt;
+  logic                                          grant_takes_turn;
+  logic      [    MAX_ORDER-1:0]                 wait_r;
+  logic      [    MAX_ORDER-1:0]                 wait_nxt;
+  logic                                          wait_table_r;
+  logic                                          wait_table_nxt;
+  logic      [  NUM_STREAMS-1:0]                 stalled_r;
+
+  // Lone grant tables, indexed by order
+  count_t    [    MAX_ORDER-1:0][FIT_LEAVES-1:0] order_fit;
+  count_t    [  ORDER_CODES-1:0]                 fit;
+  logic      [  ORDER_CODES-1:0]                 busy_from;
+  logic      [  ORDER_CODES-1:0]                 wait_from;
+  logic      [  NUM_STREAMS-1:0]                 fresh_ok;
+  logic      [  NUM_STREAMS-1:0]                 fresh_turn;
+
+  // Response slots
+  out_t      [  NUM_STREAMS-1:0]                 outstanding_r;
+  logic      [  NUM_STREAMS-1:0]                 slot_free;
+  logic      [  NUM_STREAMS-1:0]                 slot_spare;
+  logic      [  NUM_STREAMS-1:0]                 ring_free;
+  logic      [  NUM_STREAMS-1:0]                 release_rsp;
 
   // Accepted request
   stream_t                                       acc_stream;
-  logic      [         TAG_W-1:0]                acc_tag;
-  logic      [               1:0]                acc_op_code;
+  logic      [        TAG_W-1:0]                 acc_tag;
+  logic      [              1:0]                 acc_op_code;
   op_e                                           acc_op;
   order_t                                        acc_order;
   count_t                                        acc_count;
   req_page_t                                     acc_page;
   slot_t                                         acc_slot;
-  slot_t     [   NUM_STREAMS-1:0]                alloc_slot;
-
-  // Decode
-  logic      [TKV_REQ_PAGE_W-1:0]                align_mask;
-  logic                                          bad_request;
-  logic                                          bad_range;
-  logic                                          misaligned;
-  logic                                          decode_fail;
+  slot_t     [  NUM_STREAMS-1:0]                 alloc_slot;
   status_e                                       decode_status;
+  logic                                          decode_fail;
   op_t                                           push_op;
   logic                                          push;
 
   // Issue queue
   logic                                          queue_full;
   logic                                          queue_empty;
-  logic      [ QUEUE_COUNT_W-1:0]                queue_count;
+  logic      [QUEUE_COUNT_W-1:0]                 queue_count;
 
   // Slots
-  rsp_wr_t   [   NUM_STREAMS-1:0][  WRITERS-1:0] slot_wr;
-  logic      [   NUM_STREAMS-1:0]                slot_pending;
-  status_e   [   NUM_STREAMS-1:0]                rsp_status;
+  rsp_wr_t   [  NUM_STREAMS-1:0][   WRITERS-1:0] slot_wr;
+  logic      [  NUM_STREAMS-1:0]                 slot_pending;
+  status_e   [  NUM_STREAMS-1:0]                 rsp_status;
 
   err_rec_t                                      err_r;
   err_rec_t                                      err_nxt;
 
-  // Accepted request
-  assign accept     = i_req_valid & o_req_ready;
-  assign accept_any = |accept;
+  // Payload decode
+  //
+  // The payload holds while valid is high, so a stream that was valid and not
+  // accepted in the cycle before presents exactly the request in dec_r.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      dec_nxt[s] = decode_of(i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]);
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    dec_r <= dec_nxt;
+  end
+
+  // Acceptance
+  //
+  // A request granted by the arbiter or on its own fresh payload is accepted
+  // in the next cycle, so the ready selects its claim without the valid. The
+  // claim of a repeat is known one cycle after its acceptance. The holds
+  // count the claim even in a cycle where i_accept_en drops the ready, which
+  // keeps that input off the arbiter's path and only holds a request longer.
+  assign accept = i_req_valid & o_req_ready;
+  assign accept_any = |accept;
+  assign acc_select = (ready_r & {NUM_STREAMS{!repeat_r}}) | repeat_taken_r;
+  assign acc_charged = i_accept_en || (repeat_taken_r != '0);
+  assign live = known_r & ~ready_r;
+
+  always_comb begin
+    acc_claim = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      acc_claim |= dec_r[s].claim & {$bits(need_t) {acc_select[s]}};
+    end
+  end
+
+  // Room left after the request in acceptance
+  always_comb begin
+    spare_full = 1'b1;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
+      if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
+        spare_full = 1'b0;
+      end
+    end
+  end
+
+  // Claims
+  //
+  // An allocation's claim ends two cycles after its fire and a free's at the
+  // end of its X3, in both cases the cycle after o_room first counts the take
+  // or the removes, because spare_r sees o_room one cycle late.
+  always_comb begin
+    free_release = '0;
+    if (free_stage_r[FREE_STAGES-1]) begin
+      free_release = removes_claim(removes_of(free_order_r[FREE_STAGES-1]));
+    end
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      diff_t spare_wide;
+      claim_nxt[j] = claim_r[j] + claim_t'(count_t'(acc_claim[j] & {TKV_COUNT_W{acc_charged}})) -
+          claim_t'(fired_need_r[j]) -
+          claim_t'(free_release[j]);
+      spare_wide = diff_t'({1'b0, i_room[j]}) - diff_t'({1'b0, claim_nxt[j]});
+      spare_nxt[j] = (spare_wide < -diff_t'(SPARE_FLOOR)) ? -spare_t'(SPARE_FLOOR) :
+          spare_t'(spare_wide);
+    end
+  end
+
+  // Holds of the known requests
+  //
+  // An allocation is short at an order whose queue neither holds every free
+  // block nor has room for its need after the claims ahead of it. A free is
+  // held while the turn owner waits at an order where it could remove a
+  // buddy, and while the owner waits for the order table, because every
+  // free's check reads the table early and frees in every cycle would starve
+  // the mark drain.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int j = 0; j < MAX_ORDER; j++) begin
+        stream_short[s][j] = dec_r[s].alloc && (dec_r[s].claim[j] != '0) && !stocked_r[j] &&
+            (room_left[j] < left_t'({1'b0, dec_r[s].claim[j]}));
+      end
+      stream_hold[s] = ((i_map_busy & dec_r[s].touched) != '0) ||
+          (dec_r[s].alloc && i_table_busy) || (stream_short[s] != '0) ||
+          ((dec_r[s].removes & wait_r) != '0) || (dec_r[s].free && wait_table_r);
+    end
+  end
+
+  // Response slots, without the release of this cycle
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      release_rsp[s] = o_rsp_valid[s] && i_rsp_ready[s];
+      slot_free[s]   = outstanding_r[s] < out_t'(RSP_SLOTS);
+      slot_spare[s]  = (32'(outstanding_r[s]) + 32'd1) < RSP_SLOTS;
+    end
+  end
+
+  // Fair acceptance
+  //
+  // Allocations take turns in round-robin order of their own. Only the first
+  // known allocation from the turn pointer can be granted, so a held owner
+  // holds every allocation behind it. A stream whose oldest response was left
+  // waiting in the previous cycle loses its turn, so its own backpressure
+  // never stalls another. An ALLOC or BATCH with a decode error takes its
+  // turn like any other.
+  always_comb begin
+    logic [NUM_STREAMS-1:0] contender;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      contender[s] = live[s] && dec_r[s].turn && (slot_free[s] || !stalled_r[s]);
+    end
+    owner = first_from(contender, turn_above_r);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      turn_ok[s] = !dec_r[s].turn || owner[s];
+    end
+  end
+
+  // What the owner waits for
+  //
+  // The orders collect for as long as the same request owns the turn. A new
+  // owner starts from its own wait, and the bits fall a cycle after it leaves.
+  always_comb begin
+    logic keep;
+    o_short        = '0;
+    wait_nxt       = '0;
+    wait_table_nxt = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (owner[s]) begin
+        o_short |= stream_short[s];
+        wait_nxt |= stream_short[s] | (i_map_busy & dec_r[s].touched);
+        wait_table_nxt |= dec_r[s].alloc && i_table_busy;
+      end
+    end
+    keep = (owner != '0) && (owner == owner_r);
+    if (keep) begin
+      wait_nxt       = wait_nxt | wait_r;
+      wait_table_nxt = wait_table_nxt || wait_table_r;
+    end
+  end
+
+  // Grants from the registers
+  //
+  // Nothing is granted in the cycle that accepts a repeat, because its claim
+  // is not known before the next cycle. A fresh grant needs every other
+  // valid low, so it is safe in a repeat cycle whose stream presents nothing.
+  // The pop is left out of the queue count and the request in acceptance is
+  // counted as taken.
+  assign queue_room = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(ready_r != '0) <
+      (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH);
+  assign grant_open = queue_room && i_accept_en && !repeat_r;
+  assign eligible = live & ~stream_hold & slot_free & turn_ok & {NUM_STREAMS{grant_open}};
+
+  tkv_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (eligible),
+      .i_advance(1'b1),
+      .o_grant  (arb_grant)
+  );
+
+  // Lone grant tables
+  //
+  // fit[k] is the largest batch at order k whose need fits the room left at
+  // every order from k up, saturated at 16, from registers only. Order k+d
+  // fits up to its room times 2^d blocks, and the smallest of those is taken
+  // in a balanced tree rather than a chain through the orders.
+  always_comb begin
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      for (int d = 0; d < FIT_LEAVES; d++) begin
+        logic [WIDE_FIT_W-1:0] scaled;
+        scaled = WIDE_FIT_W'(room_left[j][PART_BITS-1:0]) << ((d < int'(PART_BITS)) ? d : PART_BITS);
+        if (stocked_r[j] || (room_left[j] >= left_t'(TKV_BATCH_MAX))) begin
+          order_fit[j][d] = count_t'(TKV_BATCH_MAX);
+        end else if (room_left[j] <= 0) begin
+          order_fit[j][d] = '0;
+        end else if (scaled >= WIDE_FIT_W'(TKV_BATCH_MAX)) begin
+          order_fit[j][d] = count_t'(TKV_BATCH_MAX);
+        end else begin
+          order_fit[j][d] = count_t'(scaled);
+        end
+      end
+    end
+
+    for (int k = 0; k < int'(ORDER_CODES); k++) begin
+      count_t [FIT_LEAVES-1:0] leaves;
+      busy_from[k] = 1'b0;
+      wait_from[k] = 1'b0;
+      for (int d = 0; d < FIT_LEAVES; d++) begin
+        leaves[d] = count_t'(TKV_BATCH_MAX);
+        if (k + d < MAX_ORDER) begin
+          leaves[d]    = order_fit[k+d][d];
+          busy_from[k] = busy_from[k] || i_map_busy[k+d];
+          if (k + d < MAX_ORDER - 1) begin
+            wait_from[k] = wait_from[k] || wait_r[k+d];
+          end
+        end
+      end
+      fit[k] = smallest(leaves);
+    end
+  end
+
+  // Lone grants
+  //
+  // Both need every other valid low, so no waiting stream is passed. A fresh
+  // payload sees only the op decode, the order select and a 5-bit compare. A
+  // repeat keeps the ready of a stream accepted on any other grant while the
+  // unknown next request could take at most 16 entries at every order.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic   [NUM_STREAMS-1:0] others;
+      order_t                   order;
+      logic                     fresh;
+      others   = i_req_valid;
+      others[s] = 1'b0;
+      alone[s] = (others == '0);
+      order    = i_req_order[s];
+
+      unique case (op_e'(i_req_op[s]))
+        OP_ALLOC: fresh_ok[s] = (fit[order] != '0) && !busy_from[order] && !i_table_busy;
+        OP_BATCH:
+        fresh_ok[s] = (i_req_count[s] <= fit[order]) && !busy_from[order] && !i_table_busy;
+        OP_FREE: fresh_ok[s] = !busy_from[order] && !wait_from[order] && !wait_table_r;
+        default: fresh_ok[s] = 1'b1;
+      endcase
+      fresh_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
+
+      fresh = i_req_valid[s] && !known_r[s] && !ready_r[s];
+      fresh_grant[s] = fresh && alone[s] && fresh_ok[s] && slot_free[s] && queue_room &&
+          i_accept_en;
+
+      repeat_grant[s] = ready_r[s] && i_accept_en && !repeat_r && alone[s] && spare_full &&
+          (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+    end
+  end
+
+  assign ready_nxt = arb_grant | fresh_grant | repeat_grant;
+
+  // The turn moves past every stream granted an allocation, and past a
+  // repeat, whose request is not known yet.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      known_turn[s] = dec_r[s].turn;
+    end
+  end
+
+  assign grant_takes_turn = ((arb_grant & known_turn) != '0) ||
+      ((fresh_grant & fresh_turn) != '0) || (repeat_grant != '0);
+  assign turn_above_nxt = grant_takes_turn ? above_of(ready_nxt) : turn_above_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r        <= '0;
+      ready_r        <= '0;
+      repeat_r       <= 1'b0;
+      repeat_taken_r <= '0;
+      claim_r        <= '0;
+      fired_need_r   <= '0;
+      fired_valid_r  <= 1'b0;
+      free_stage_r   <= '0;
+      spare_r        <= '0;
+      stocked_r      <= '0;
+      turn_above_r   <= '1;
+      owner_r        <= '0;
+      wait_r         <= '0;
+      wait_table_r   <= 1'b0;
+      stalled_r      <= '0;
+      outstanding_r  <= '0;
+    end else begin
+      known_r        <= i_req_valid & ~accept;
+      ready_r        <= ready_nxt;
+      repeat_r       <= (repeat_grant != '0);
+      repeat_taken_r <= accept & {NUM_STREAMS{repeat_r}};
+      claim_r        <= claim_nxt;
+      fired_need_r   <= i_alloc_fire ? need_of(i_fire_op.op, i_fire_op.order, i_fire_op.count) : '0;
+      fired_valid_r  <= i_alloc_fire;
+      free_stage_r   <= {free_stage_r[FREE_STAGES-2:0], i_free_fire};
+      spare_r        <= spare_nxt;
+      stocked_r      <= i_stocked;
+      turn_above_r   <= turn_above_nxt;
+      owner_r        <= owner;
+      wait_r         <= wait_nxt;
+      wait_table_r   <= wait_table_nxt;
+      stalled_r      <= o_rsp_valid & ~i_rsp_ready;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        outstanding_r[s] <= outstanding_r[s] + out_t'(accept[s]) - out_t'(release_rsp[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_order_r <= {free_order_r[FREE_STAGES-2:0], i_fire_op.order};
+  end
+
+  // Ready falls with i_accept_en in the same cycle, so a re-run of the
+  // initializer never sees a request granted just before it started.
+  assign o_req_ready = ready_r & {NUM_STREAMS{i_accept_en}};
+
+  // Accepted request
+  //
   // The ready is one-hot, so the select is a flat AND-OR rather than a
   // priority chain.
   always_comb begin
@@ -235,39 +641,19 @@ module tkv_frontend
     acc_page    = '0;
     acc_slot    = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      acc_stream |= stream_t'(s) & {TKV_STREAM_W{accept[s]}};
-      acc_tag |= i_req_tag[s] & {TAG_W{accept[s]}};
-      acc_op_code |= i_req_op[s] & {2{accept[s]}};
-      acc_order |= i_req_order[s] & {TKV_ORDER_W{accept[s]}};
-      acc_count |= i_req_count[s] & {TKV_COUNT_W{accept[s]}};
-      acc_page |= i_req_page[s] & {TKV_REQ_PAGE_W{accept[s]}};
-      acc_slot |= alloc_slot[s] & {TKV_SLOT_W{accept[s]}};
+      acc_stream |= stream_t'(s) & {TKV_STREAM_W{o_req_ready[s]}};
+      acc_tag |= i_req_tag[s] & {TAG_W{o_req_ready[s]}};
+      acc_op_code |= i_req_op[s] & {2{o_req_ready[s]}};
+      acc_order |= i_req_order[s] & {TKV_ORDER_W{o_req_ready[s]}};
+      acc_count |= i_req_count[s] & {TKV_COUNT_W{o_req_ready[s]}};
+      acc_page |= i_req_page[s] & {TKV_REQ_PAGE_W{o_req_ready[s]}};
+      acc_slot |= alloc_slot[s] & {TKV_SLOT_W{o_req_ready[s]}};
     end
   end
 
   assign acc_op = op_e'(acc_op_code);
-
-  // Decode, first match wins
-  always_comb begin
-    for (int b = 0; b < TKV_REQ_PAGE_W; b++) begin
-      align_mask[b] = (b < int'(acc_order));
-    end
-
-    bad_request = (acc_op == OP_RSVD) || (acc_order >= order_t'(MAX_ORDER)) ||
-                  ((acc_op == OP_BATCH) &&
-                   ((acc_count == '0) || (acc_count > count_t'(TKV_BATCH_MAX))));
-    bad_range = (acc_op == OP_FREE) && (acc_page[TKV_REQ_PAGE_W-1:POOL_LOG2] != '0);
-    misaligned = (acc_op == OP_FREE) && ((acc_page & align_mask) != '0);
-    decode_fail = bad_request || bad_range || misaligned;
-
-    if (bad_request) begin
-      decode_status = ST_BAD_REQUEST;
-    end else if (bad_range) begin
-      decode_status = ST_BAD_RANGE;
-    end else begin
-      decode_status = ST_MISALIGNED;
-    end
-  end
+  assign decode_status = status_of(acc_op_code, acc_order, acc_count, acc_page);
+  assign decode_fail = (decode_status != ST_OK);
 
   // Issue queue entry
   always_comb begin
@@ -304,179 +690,6 @@ module tkv_frontend
 
   assign o_op_valid = !queue_empty;
 
-  // Queue claims of accepted requests
-  //
-  // An allocation gives its claim back when it fires. A free keeps its claim
-  // until its buddies are removed in X3, where the issue unit's room counts
-  // them, so the claim is dropped at the end of X2.
-  assign push_need = push ? claim_of(push_op.op, push_op.order, push_op.count) : '0;
-  assign pop_need = i_op_pop ? need_of(o_op.op, o_op.order, o_op.count) : '0;
-  assign free_release = free_stage_r[FREE_STAGES-1] ? removes_of(free_order_r[FREE_STAGES-1]) : '0;
-
-  always_comb begin
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      claim_nxt[j] = claim_r[j] + claim_t'(push_need[j]) - claim_t'(pop_need[j]) -
-          claim_t'(free_release[j]);
-      room_left[j] = left_t'({1'b0, i_room[j]}) - left_t'({1'b0, claim_r[j]}) -
-          left_t'({1'b0, push_need[j]});
-    end
-  end
-
-  assign others_valid = i_req_valid & ~accept;
-
-  // Holds of the request each stream presents
-  //
-  // An allocation goes ahead at an order when the queue holds every free
-  // block there or enough entries for it after the claims in front of it.
-  // A free waits while the allocation holding the turn is short at an order
-  // where the free could remove a buddy, because its claim and its probes
-  // would keep that allocation from ever finding its entries.
-  // Every request waits while a map it touches is busy, and an allocation
-  // also while the order table is. The table's o_busy is taken here in the
-  // cycle it is seen, because the mark buffer's reserve counts on it. A free
-  // adds no mark, so it never waits for the table.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      need_t need;
-      need = need_of(i_req_op[s], i_req_order[s], i_req_count[s]);
-      stream_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
-      for (int j = 0; j < MAX_ORDER; j++) begin
-        stream_short[s][j] = (need[j] != '0) && !i_stocked[j] &&
-            (room_left[j] < left_t'({1'b0, need[j]}));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      logic                 enters;
-      logic [MAX_ORDER-1:0] touched;
-      enters = enters_engine(i_req_op[s], i_req_order[s], i_req_count[s]);
-      for (int j = 0; j < MAX_ORDER; j++) begin
-        touched[j] = (order_t'(j) >= i_req_order[s]);
-      end
-      stream_hold[s] = enters && ((stream_turn[s] && i_table_busy) ||
-                                  ((i_map_busy & touched) != '0) || (stream_short[s] != '0) ||
-                                  free_starves[s]);
-    end
-  end
-
-  // A request whose payload is not known yet is granted only when nothing is
-  // busy and every order has a full batch of entries to spare, which is the
-  // most that any next request can take there.
-  always_comb begin
-    spare_room = !i_table_busy && (i_map_busy == '0);
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      if (!i_stocked[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
-        spare_room = 1'b0;
-      end
-    end
-  end
-
-  // Response slots, counted here with this cycle's acceptance and release
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      release_rsp[s] = o_rsp_valid[s] && i_rsp_ready[s];
-      slot_ok[s] = (out_t'(outstanding_r[s] + out_t'(accept[s])) - out_t'(release_rsp[s])) <
-          out_t'(RSP_SLOTS);
-    end
-  end
-
-  // Fair acceptance
-  //
-  // Allocations take turns in round-robin order of their own. Only the first
-  // stream with an allocation from that turn pointer can be granted one, so a
-  // held allocation holds every younger one behind it. A stream whose oldest
-  // response is waiting to be taken loses its turn, so its own backpressure
-  // never stalls another. One that only waits for a response in flight keeps
-  // it. An ALLOC or BATCH with a decode error takes its turn like any other.
-  assign rsp_stalled = o_rsp_valid & ~i_rsp_ready;
-  assign first_alloc = first_from(
-      others_valid & stream_turn & (slot_ok | ~rsp_stalled), alloc_turn_r
-  );
-
-  // Maps that the allocation holding the turn waits for, and the frees that
-  // could remove a buddy there
-  always_comb begin
-    o_short = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (first_alloc[s]) begin
-        o_short |= stream_short[s];
-      end
-    end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      logic [MAX_ORDER-1:0] removes;
-      for (int j = 0; j < MAX_ORDER; j++) begin
-        removes[j] = (order_t'(j) >= i_req_order[s]) && (j < MAX_ORDER - 1);
-      end
-      free_starves[s] = (op_e'(i_req_op[s]) == OP_FREE) && ((removes & o_short) != '0);
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      turn_ok[s] = !stream_turn[s] || first_alloc[s];
-    end
-    alloc_turn_nxt = alloc_turn_r;
-    if ((grant & others_valid & stream_turn) != '0) begin
-      alloc_turn_nxt = (grant_index == STREAM_IDX_W'(NUM_STREAMS - 1)) ? '0 : grant_index + 1'b1;
-    end
-  end
-
-  // Next grant
-  //
-  // The issue queue's pop is left out of the room count. It comes late from
-  // the issue unit's wait logic, and ignoring it costs at most one cycle of
-  // acceptance when the queue is nearly full. A stream accepted in this cycle
-  // keeps its ready when no other stream is requesting, so a lone stream is
-  // accepted back to back.
-  assign queue_room = accept_any ? (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - 1)) :
-                                   (queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
-
-  assign repeat_grant = accept & slot_ok & {NUM_STREAMS{(others_valid == '0) && spare_room}};
-
-  assign eligible = ((others_valid & slot_ok & ~stream_hold & turn_ok) | repeat_grant) &
-                    {NUM_STREAMS{queue_room && i_accept_en}};
-
-  tkv_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (eligible),
-      .i_advance  (|eligible),
-      .o_grant    (grant),
-      .o_grant_idx(grant_index)
-  );
-
-  assign ready_nxt = grant;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r       <= '0;
-      claim_r       <= '0;
-      alloc_turn_r  <= '0;
-      outstanding_r <= '0;
-      free_stage_r  <= '0;
-    end else begin
-      ready_r      <= ready_nxt;
-      claim_r      <= claim_nxt;
-      free_stage_r <= {free_stage_r[FREE_STAGES-2:0], i_op_pop && (o_op.op == OP_FREE)};
-      alloc_turn_r <= alloc_turn_nxt;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        outstanding_r[s] <= outstanding_r[s] + out_t'(accept[s]) - out_t'(release_rsp[s]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    free_order_r <= {free_order_r[FREE_STAGES-2:0], o_op.order};
-  end
-
-  // Ready falls with i_accept_en in the same cycle, so a re-run of the
-  // initializer never sees a request granted just before it started.
-  assign o_req_ready = ready_r & {NUM_STREAMS{i_accept_en}};
-
   // Response slots
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     always_comb begin
@@ -494,16 +707,17 @@ module tkv_frontend
     end
 
     tkv_rsp_slots #(
-        .TAG_W    (TAG_W),
-        .RSP_SLOTS(RSP_SLOTS),
-        .WRITERS  (WRITERS)
+        .TAG_W      (TAG_W),
+        .RSP_SLOTS  (RSP_SLOTS),
+        .WRITERS    (WRITERS),
+        .PAGE_WRITER(WR_SPLIT)
     ) u_slots (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_alloc     (accept[s]),
         .i_alloc_tag (i_req_tag[s]),
         .o_alloc_slot(alloc_slot[s]),
-        .o_free_next (slot_free_next[s]),
+        .o_slot_free (ring_free[s]),
         .i_wr        (slot_wr[s]),
         .o_rsp_valid (o_rsp_valid[s]),
         .i_rsp_ready (i_rsp_ready[s]),
@@ -549,11 +763,40 @@ module tkv_frontend
   a_ready_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept_en |-> o_req_ready == '0);
 
-  // Occupancy counted here agrees with the slot ring of every stream
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_slots
-    a_slot_count_agrees :
+  a_claim_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(acc_select));
+
+  // Repeats
+  a_repeat_grants_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   repeat_r && (accept != '0) |-> ready_nxt == '0);
+
+  a_repeat_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   repeat_r && (o_req_ready != '0) |->
+                   ((ring_free & o_req_ready) != '0) && !queue_full);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_stream
+    // A known request is the one decoded, and a grant that is not a repeat
+    // is always taken
+    a_known_decode :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !accept[s] |-> slot_ok[s] == slot_free_next[s]);
+                     known_r[s] |-> i_req_valid[s] && (dec_r[s] == decode_of(
+        i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]
+    )));
+
+    a_grant_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_req_ready[s] && !repeat_r |-> i_req_valid[s]);
+
+    // The claim charged at acceptance belongs to a request that is pushed
+    a_claim_matches_push :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     accept[s] && !repeat_r |-> (dec_r[s].alloc || dec_r[s].free) == push);
+
+    // The slot count agrees with the slot ring
+    a_slot_count_agrees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_free[s] == ring_free[s]);
 
     if ((1 << OUT_W) - 1 > RSP_SLOTS) begin : g_range
       a_slot_never_over :
@@ -562,39 +805,58 @@ module tkv_frontend
     end
   end
 
-  // Claims never wrap, and none is left once the issue queue and the free
-  // stages are empty
+  // Operations between the issue queue and their fire, counted by pops and
+  // fires. A fire straight from the queue head is a pop as well.
+  logic [1:0] issue_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_slot_r <= '0;
+    end else begin
+      issue_slot_r <= issue_slot_r + 2'(i_op_pop) - 2'(i_alloc_fire || i_free_fire);
+    end
+  end
+
+  a_issue_slot_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_slot_r <= 2'd1);
+
+  a_fire_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_fire && i_free_fire));
+
+  // Claims never wrap, and none is left once nothing holds one
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
     a_claim_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     32'(claim_r[j]) + 32'(push_need[j]) >=
-                     32'(pop_need[j]) + 32'(free_release[j]));
+                     32'(claim_r[j]) + 32'(acc_claim[j]) >=
+                     32'(fired_need_r[j]) + 32'(free_release[j]));
 
     a_claim_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     queue_empty && (free_stage_r == '0) |-> claim_r[j] == '0);
+                     queue_empty && (issue_slot_r == '0) && !fired_valid_r &&
+                     (free_stage_r == '0) |-> claim_r[j] == '0);
   end
 
-  // Fair acceptance: while a stream presents an allocation and takes its
-  // responses, at most NUM_STREAMS-1 allocations of other streams are accepted.
+  // Fair acceptance: from the cycle after a stream first presents an
+  // allocation, while it takes its responses, at most NUM_STREAMS-1
+  // allocations of other streams are accepted.
   localparam int unsigned PASS_W = $clog2(NUM_STREAMS + 1);
 
   logic [NUM_STREAMS-1:0][PASS_W-1:0] passed_r;
   logic [NUM_STREAMS-1:0]             slot_starved_r;
   logic                               alloc_accepted;
 
-  assign alloc_accepted = accept_any && ((accept & stream_turn) != '0);
+  assign alloc_accepted = accept_any && ((acc_op == OP_ALLOC) || (acc_op == OP_BATCH));
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (!i_rst_n || !i_req_valid[s] || accept[s] || !stream_turn[s]) begin
+      if (!i_rst_n || !i_req_valid[s] || accept[s] || !fresh_turn[s]) begin
         passed_r[s]       <= '0;
         slot_starved_r[s] <= 1'b0;
       end else begin
-        if (alloc_accepted && (passed_r[s] != '1)) begin
+        if (known_r[s] && alloc_accepted && (passed_r[s] != '1)) begin
           passed_r[s] <= passed_r[s] + 1'b1;
         end
-        if (!slot_ok[s] && rsp_stalled[s]) begin
+        if (!slot_free[s] && stalled_r[s]) begin
           slot_starved_r[s] <= 1'b1;
         end
       end
@@ -616,7 +878,7 @@ module tkv_frontend
                    (i_split_rsp.stream != i_merge_rsp.stream) ||
                    (i_split_rsp.slot != i_merge_rsp.slot));
 
-  if (NUM_STREAMS < (1 << TKV_STREAM_W)) begin : g_check_stream
+  if (NUM_STREAMS < (1 << TKV_STREAM_W)) begin : g_check_stream_range
     a_split_stream_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_split_rsp.valid |-> i_split_rsp.stream < stream_t'(NUM_STREAMS));

@@ -1,53 +1,56 @@
-// Round-robin arbiter with a combinational grant
+// Round-robin arbiter with a combinational one-hot grant
+//
+// The priority is kept as a mask of the requesters above the last grant, so
+// the grant is the lowest request inside the mask, or the lowest request of
+// all when the mask holds none, with no index decode on the path.
 module tkv_rr_arb #(
-    parameter  int unsigned N     = 8,
-    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 8
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic [    N-1:0] i_req,
-    input  logic             i_advance,
-    output logic [    N-1:0] o_grant,
-    output logic [IDX_W-1:0] o_grant_idx
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic [N-1:0] i_req,
+    input  logic         i_advance,
+    output logic [N-1:0] o_grant
 );
 
-  typedef logic [IDX_W-1:0] idx_t;
-
-  // Pointer to the requester with the highest priority
-  idx_t ptr_r;
-
-  // First request at or above the pointer, else the first request overall
+  // Requesters that come before the lowest one of the rest
+  logic [N-1:0] above_r;
+  logic [N-1:0] above_nxt;
   logic [N-1:0] upper_req;
-  logic upper_any;
-  idx_t upper_idx;
-  idx_t lower_idx;
+  logic [N-1:0] upper_grant;
+  logic [N-1:0] lower_grant;
 
+  // Lowest set bit of each vector
   always_comb begin
+    logic upper_seen;
+    logic lower_seen;
+    upper_req  = i_req & above_r;
+    upper_seen = 1'b0;
+    lower_seen = 1'b0;
     for (int i = 0; i < N; i++) begin
-      upper_req[i] = i_req[i] && (idx_t'(i) >= ptr_r);
+      upper_grant[i] = upper_req[i] && !upper_seen;
+      lower_grant[i] = i_req[i] && !lower_seen;
+      upper_seen     = upper_seen || upper_req[i];
+      lower_seen     = lower_seen || i_req[i];
     end
-    upper_any = |upper_req;
+    o_grant = (upper_req != '0) ? upper_grant : lower_grant;
+  end
 
-    upper_idx = '0;
-    lower_idx = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (upper_req[i]) begin
-        upper_idx = idx_t'(i);
-      end
-      if (i_req[i]) begin
-        lower_idx = idx_t'(i);
-      end
+  // Every requester above the one granted
+  always_comb begin
+    logic granted_below;
+    granted_below = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      above_nxt[i]  = granted_below;
+      granted_below = granted_below || o_grant[i];
     end
-
-    o_grant_idx = upper_any ? upper_idx : lower_idx;
-    o_grant = (|i_req) ? (N'(1) << o_grant_idx) : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r <= '0;
-    end else if (i_advance && (|i_req)) begin
-      ptr_r <= (o_grant_idx == idx_t'(N - 1)) ? '0 : o_grant_idx + 1'b1;
+      above_r <= '1;
+    end else if (i_advance && (i_req != '0)) begin
+      above_r <= above_nxt;
     end
   end
 

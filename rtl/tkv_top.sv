@@ -143,6 +143,9 @@ module tkv_top
       .o_op_valid  (op_valid),
       .o_op        (op_head),
       .i_op_pop    (op_pop),
+      .i_alloc_fire(alloc_fire),
+      .i_free_fire (free_fire),
+      .i_fire_op   (fire_op),
       .i_split_rsp (split_rsp),
       .i_merge_rsp (merge_rsp),
       .o_err       (decode_err),
@@ -321,7 +324,7 @@ module tkv_top
     $error("TAG_W must be 1 to 16");
   end
   if (RSP_SLOTS < 1 || RSP_SLOTS > (1 << TKV_SLOT_W)) begin : g_bad_slots
-    $error("RSP_SLOTS must be 1 to 4");
+    $error("RSP_SLOTS must be 1 to 8");
   end
   if (NUM_RSV < 1 || NUM_RSV > TKV_NUM_RSV_MAX) begin : g_bad_rsv
     $error("NUM_RSV must be 1 to 8");
