@@ -1354,15 +1354,18 @@ Registered state
 ``spare_r[j]``
   ``o_room[j]`` of the issue unit less the claims after this cycle's changes,
   ``o_room - claim_nxt``, registered. It includes the request accepted in the
-  cycle before.
+  cycle before. It is saturated at -17, which holds every request as surely
+  as any lower value, so it fits in six bits.
 ``stocked_r[j]``
   ``o_stocked[j]`` of the issue unit, registered.
 ``wait_r``
   The orders that the allocation holding the turn waited for in the previous
   cycle: its short mask (``o_short``) and the busy maps it touches, ORed
   into the register for as long as the same request holds the turn, and
-  cleared when it is accepted or loses the turn. A separate bit records that
-  it waited for the order table. The free-starve test reads
+  cleared when it is accepted or loses the turn. A registered copy of the
+  turn owner tells that the same request still holds it, because a request
+  can only change after a cycle in which its stream is not known. A separate
+  bit records that it waited for the order table. The free-starve test reads
   it. ``o_short`` to the issue unit stays the current short mask.
 ``stalled_r[s]``
   Stream ``s``'s oldest response was valid and not taken in the previous
@@ -1381,8 +1384,9 @@ The request in acceptance is the one of the stream with ``ready_r`` and
 ``i_accept_en``. Its claim ``acc_claim[j]`` is ``dec_r`` of that stream
 (one-hot select, registers only), or, after a repeat grant, ``dec_r`` of the
 repeat-accepted stream one cycle later (see below). The room left at order
-``j`` is ``spare_r[j] - acc_claim[j]``. For every stream ``s`` with
-``known_r[s]``:
+``j`` is ``spare_r[j] - acc_claim[j]``. The stream in acceptance takes no
+part in the holds and the turn, because its own claim is already in
+``acc_claim``. For every other stream ``s`` with ``known_r[s]``:
 
 - ``short[s][j]``: ``need[s][j] != 0``, ``!stocked_r[j]`` and the need is
   above the room left;
@@ -1403,9 +1407,9 @@ repeat-accepted stream one cycle later (see below). The room left at order
 A stream is eligible when it is known, not held, has a free slot and its turn
 rule allows it, and the issue queue has room (counted without the pop and
 with the request in acceptance assumed accepted). The round-robin
-arbiter picks one. If the spare room needs a shorter
-path, ``spare_r`` less each stream's own need can be registered per stream
-instead, at ten subtractors per stream.
+arbiter picks one. It keeps its priority as a mask of the streams above the
+last grant, so the grant is a lowest-set-bit select with no index decode, and
+the turn pointer is kept the same way.
 
 A new request is therefore decoded in the cycle in which it appears and is
 granted at the earliest in the next, so it is accepted two cycles after its
@@ -1421,7 +1425,9 @@ passed and the fairness rule does not apply:
   the largest batch at ``k`` whose need fits ``spare_r - acc_claim`` (or a
   stocked queue) at every order at or above ``k``, saturated at 16, computed
   from registers only. Only the op decode, the order mux and a 5-bit compare see the
-  fresh payload. An allocation granted so moves the turn pointer. The
+  fresh payload. A BATCH with a count above 16 fails the compare and is
+  granted from its decode a cycle later, which answers it BAD_REQUEST just
+  the same. An allocation granted so moves the turn pointer. The
   accepted request's claim is ``dec_r`` in its acceptance cycle, like any
   other.
 - *Repeat grant.* A stream accepted in ``t`` on a grant that was not a
@@ -1435,10 +1441,37 @@ passed and the fairness rule does not apply:
   yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
   decode: it is ``acc_claim`` of ``t+2`` and joins ``claim_r`` at the end of
   ``t+2``. If the stream did not present a request in ``t+1``, nothing is
-  charged. A repeat is never repeated.
+  charged. A repeat is never repeated. The turn pointer moves past the
+  stream on a repeat, because the request is not known when it is granted.
+
+``fit`` takes the smallest of the ten per-order limits in a balanced tree,
+because a chain through the orders was the longest path of the unit. A repeat
+stream that presents nothing in ``t+1`` leaves that cycle open to a fresh
+grant of another stream, which needs every other valid low and so cannot
+meet a repeat acceptance.
 
 A lone stream therefore takes one request every two cycles on fresh grants,
 and two every three cycles where repeats are given.
+
+The holds select ``acc_claim`` by ``ready_r`` alone and charge it to
+``claim_r`` only when ``i_accept_en`` is high, so a cycle in which the
+enable drops the ready holds requests one cycle longer and the enable stays
+off the arbiter's path. ``make synth-unit-tkv_frontend`` (2^20 pages, 10
+orders, 8 streams, RSP_SLOTS 2, a quarter period on every port) meets the
+clock on every path group:
+
+===========  ==========  =============================================
+Path group   WNS (ps)    Worst path
+===========  ==========  =============================================
+reg to reg   +321.4      ``ready_r`` to ``turn_above_r``, 42 cells
+in to reg    +445.6      ``i_map_busy`` to ``turn_above_r``, 26 cells
+reg to out   +474.6      ``ready_r`` to ``o_short``
+in to out    +605.7      ``i_accept_en`` to ``o_req_ready``
+===========  ==========  =============================================
+
+The unit has 36,596 cells and 6,536 flops, the response slots of its eight
+streams included. These figures are for the unit alone, and the whole design
+has not been synthesized again on this RTL.
 
 Cycles added
 ^^^^^^^^^^^^
@@ -1604,7 +1637,12 @@ Entries at and beyond the count are zero because the split engine selects
 nothing for them (``tkv_split_engine``). The per-entry count compare and the
 three-writer AND-OR on 320 page bits per slot go away; what remains per
 stream is a load enable per slot and one AND-OR over the slots per page bit.
-``make synth-hier-pnr`` reports the cells of ``tkv_rsp_slots``.
+Assertions check in every simulation that no other writer writes a nonzero
+count and that the split engine writes no page at or beyond its count.
+``make synth-hier-pnr`` reports the cells of ``tkv_rsp_slots``. Alone with
+two slots (``make synth-unit-tkv_rsp_slots``) it has 3,403 cells and 680
+flops and meets the clock with +1,561.8 ps between registers, +1,120.7 ps
+from an input and +1,069.5 ps to an output.
 
 The default of RSP_SLOTS follows NUM_STREAMS (``interface.rst``,
 Performance), up to 6 slots for one stream, so ``TKV_SLOT_W`` grows to 3 and

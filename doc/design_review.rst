@@ -386,7 +386,8 @@ Fourth review
      - A repeat is given only while a response slot is still free after the
        request accepted in the cycle and the issue queue with that request
        holds at most three.
-     - ``test_lone_stream_slots_full``
+     - ``test_lone_stream_slots_full``, assertion ``a_repeat_has_room`` of
+       the front end in every simulation
    * - U4
      - One stream reached exactly one request per two cycles, because the
        lone fresh grant required no claim in acceptance, and alternating

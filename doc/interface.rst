@@ -119,8 +119,9 @@ high) can be accepted in the cycle after its valid rises, when it needs no
 more queue entries than are spare. A lone stream also keeps its ready after
 an acceptance when any next request could go ahead, that is when every
 order's queue can still give a full batch or holds every free block of its
-order, and the request accepted on such a repeat is followed by a gap of one
-cycle. A lone stream is never held for another stream.
+order and the stream still has a free response slot after the request just
+accepted, and the request accepted on such a repeat is followed by a gap of
+one cycle. A lone stream is never held for another stream.
 
 A request that holds the allocation turn (it is the first ALLOC or BATCH from
 the turn pointer) is accepted at most ``H`` cycles after it takes the turn,
