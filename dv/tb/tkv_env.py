@@ -688,8 +688,11 @@ class Env:
             )
             self.fairness_worst = (waited, detail)
         self.waiting_since[stream] = None
+        # An acceptance in the first cycle of another stream's request was
+        # granted before that request could be seen, so it does not count
         for other in range(self.streams):
-            if other != stream and self.waiting_since[other] is not None:
+            since = self.waiting_since[other]
+            if other != stream and since is not None and since < self.cycle:
                 self.overtaken[other] += 1
 
     def _hang_report(self) -> str:
