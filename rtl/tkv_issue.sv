@@ -35,6 +35,9 @@ module tkv_issue
     output op_t   o_fire_op,
     output plan_t o_fire_plan,
 
+    // Early read of the free that fires in the next cycle
+    output ahead_t o_ahead,
+
     // Queue entries that younger allocations can count on, for the port hold
     output qcount_t [MAX_ORDER-1:0] o_room,
     output logic    [MAX_ORDER-1:0] o_stocked,
@@ -153,6 +156,9 @@ module tkv_issue
   logic        [   BUBBLE_W-1:0] bubble_r;
   logic                          starves;
   logic                          bubble_hold;
+  logic        [   BUBBLE_W-1:0] bubble_nxt;
+  logic                          ahead_valid;
+  logic                          ahead_r;
 
   // Wait decisions
   logic                          is_free;
@@ -369,9 +375,25 @@ module tkv_issue
     // The free's fire is kept apart from the planner's path
     alloc_go = engine_open && !is_free && !older_free_hit && !queue_short && !cap_wait &&
         !alloc_busy;
-    free_go = engine_open && is_free && !free_busy && !bubble_hold;
+    free_go = engine_open && is_free && ahead_r && !free_busy && !bubble_hold;
     fire = alloc_go || free_go;
+
+    // A head free that stays is read early only when nothing holds its fire
+    // in the next cycle, so a waiting free never takes the leaf port.
+    if (bubble_r != '0) begin
+      bubble_nxt = bubble_r - 1'b1;
+    end else if (free_go && starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
+      bubble_nxt = BUBBLE_W'(BUBBLE_CYCLES);
+    end else begin
+      bubble_nxt = '0;
+    end
+    ahead_valid = engine_open && is_free && !free_go && !free_busy && !i_clear &&
+        !((bubble_nxt != '0) && starves);
   end
+
+  assign o_ahead.valid = ahead_valid;
+  assign o_ahead.order = i_op.order;
+  assign o_ahead.page  = i_op.page;
 
   assign o_op_pop     = fire;
   assign o_alloc_fire = alloc_go;
@@ -401,6 +423,7 @@ module tkv_issue
       hungry_r       <= '0;
       starve_r       <= '0;
       bubble_r       <= '0;
+      ahead_r        <= 1'b0;
     end else begin
       count_r        <= count_keep;
       small_r        <= small_nxt;
@@ -414,12 +437,8 @@ module tkv_issue
       init_seen_r    <= i_init_blk.valid;
       fire_history_r <= {fire_history_r[IDLE_CYCLES-2:0], fire};
       hungry_r       <= i_short;
-
-      if (bubble_r != '0) begin
-        bubble_r <= bubble_r - 1'b1;
-      end else if (free_go && starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
-        bubble_r <= BUBBLE_W'(BUBBLE_CYCLES);
-      end
+      bubble_r       <= bubble_nxt;
+      ahead_r        <= ahead_valid;
 
       if (hungry_r == '0 || bubble_r != '0) begin
         starve_r <= '0;
@@ -544,6 +563,11 @@ module tkv_issue
   merge_apart_from_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_merge.valid && alloc_valid_r |-> (i_merge.order > alloc_source_r));
+
+  free_after_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_fire |-> $past(o_ahead.valid) && ($past(o_ahead.page) == o_fire_op.page) &&
+                      ($past(o_ahead.order) == o_fire_op.order));
 
   no_fire_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop);

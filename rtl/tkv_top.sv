@@ -63,6 +63,7 @@ module tkv_top
   logic                                             free_fire;
   op_t                                              fire_op;
   plan_t                                            fire_plan;
+  ahead_t                                           ahead;
 
   // Slot writes and error records
   rsp_wr_t                                          split_rsp;
@@ -168,6 +169,7 @@ module tkv_top
       .o_free_fire  (free_fire),
       .o_fire_op    (fire_op),
       .o_fire_plan  (fire_plan),
+      .o_ahead      (ahead),
       .o_room       (queue_room),
       .o_stocked    (queue_stocked),
       .o_free_count (free_count),
@@ -328,6 +330,12 @@ module tkv_top
   end
 
 `ifndef SYNTHESIS
+
+  // Early reads name a block of the pool and never come during a clear
+  a_ahead_in_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ahead.valid |-> (32'(ahead.page) < NUM_PAGES) && (32'(ahead.order) < MAX_ORDER) &&
+                      !init_clear);
 
   // Port-level bookkeeping of every stream
   //
