@@ -1,12 +1,12 @@
 // Issue and hazard unit
 //
 // We keep the exact free count of every order and its capacity in order-m
-// blocks saturated at 16, plan the operation at the head of the issue queue
-// from them and fire at most one operation per cycle, in queue order. The
-// planner reads a small registered copy of the counts, corrected in front of
-// it by the allocation in X1 and the merge in X3, so an allocation waits for
-// an older free only while that free's merge depth is unknown. Nothing that
-// the plan of this cycle computes feeds a count register.
+// blocks saturated at 16, and move the head of the issue queue into a
+// one-entry slot, from which every operation fires in queue order. An
+// allocation is planned while it is the head and again every cycle it waits
+// in the slot, so the fire decision reads only registers, and a free in the
+// slot fires one cycle after its early read. Nothing that a plan computes
+// feeds a count register.
 module tkv_issue
   import tkv_pkg::*;
 #(
@@ -47,7 +47,7 @@ module tkv_issue
 );
 
   localparam int unsigned TOP_ORDER = MAX_ORDER - 1;
-  localparam int unsigned FREE_STAGES = 2;
+  localparam int unsigned FREE_STAGES = 3;
   localparam int unsigned IDLE_CYCLES = 4;
 
   // A walker takes a leaf word only in a cycle with no probe of its map in it
@@ -67,24 +67,25 @@ module tkv_issue
   localparam int unsigned WIDE_CAP_W = $clog2(WIDE_LIMIT + 1);
   localparam int unsigned WIDE_SUM_W = $clog2(WIDE_TERMS * WIDE_LIMIT + 1);
 
-  // The planner tells counts apart up to one more than a batch, and the wide
-  // capacity up to one more than twice that. The registered copy keeps 16
-  // more, so it stays exact below the wide limit after an allocation's takes.
+  // The planners tell counts apart up to one more than a batch, and the wide
+  // capacity up to one more than its limit. The registered copy keeps two
+  // batches more, so it stays exact below the wide limit after the takes of
+  // the allocations in X1 and in the slot.
   localparam int unsigned PLAN_LIMIT = TKV_BATCH_MAX + 1;
   localparam int unsigned NEAR_LIMIT = WIDE_LIMIT + 1;
-  localparam int unsigned SMALL_LIMIT = NEAR_LIMIT + TKV_BATCH_MAX;
+  localparam int unsigned SMALL_LIMIT = NEAR_LIMIT + 2 * TKV_BATCH_MAX;
   localparam int unsigned SMALL_W = $clog2(SMALL_LIMIT + 1);
 
   localparam int unsigned DELTA_W = TKV_COUNT_W + 2;
   localparam int unsigned AVAIL_W = TKV_QCOUNT_W + 1;
-  localparam int unsigned SHIFTED_W = TKV_PARTS_W + TKV_ORDERS_MAX;
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [AVAIL_W-1:0] avail_t;
+  typedef logic signed [AVAIL_W+1:0] need_t;
   typedef logic [WIDE_CAP_W-1:0] wide_cap_t;
   typedef logic [WIDE_SUM_W-1:0] wide_sum_t;
   typedef logic [SMALL_W-1:0] small_t;
-  typedef logic signed [SMALL_W+1:0] small_sum_t;
+  typedef logic signed [SMALL_W+2:0] small_sum_t;
 
   // Contribution of one order to a wider order's saturated capacity
   function automatic wide_cap_t capacity_term(small_t count, int unsigned shift);
@@ -96,12 +97,51 @@ module tkv_issue
     return wide_cap_t'(count << shift);
   endfunction
 
+  // A count as the planners see it, saturated one above a batch
+  function automatic count_t seen_level(small_sum_t sum);
+    return (sum >= small_sum_t'(PLAN_LIMIT)) ? count_t'(PLAN_LIMIT) : count_t'(sum);
+  endfunction
+
+  // Orders from a free's order up
+  function automatic logic [MAX_ORDER-1:0] above_of(order_t order);
+    logic [MAX_ORDER-1:0] mask;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      mask[m] = (order_t'(m) >= order);
+    end
+    return mask;
+  endfunction
+
+  // Orders that a free probes, below the top order
+  function automatic logic [MAX_ORDER-1:0] probes_of(order_t order);
+    logic [MAX_ORDER-1:0] mask;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      mask[m] = (order_t'(m) >= order) && (m < int'(TOP_ORDER));
+    end
+    return mask;
+  endfunction
+
+  // A plan whose own order holds more blocks than it needs takes them all
+  // there, and stays the same after any merge, because a merge moves that
+  // count by one at most.
+  function automatic logic proof_of(order_t order, count_t count,
+                                    free_count_t [MAX_ORDER-1:0] counts);
+    logic proof;
+    proof = 1'b0;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      if (order == order_t'(m)) begin
+        proof = (counts[m] > free_count_t'(count));
+      end
+    end
+    return proof;
+  endfunction
+
   // Counts and capacities
   free_count_t [  MAX_ORDER-1:0] count_r;
   free_count_t [  MAX_ORDER-1:0] count_keep;
   small_t      [  MAX_ORDER-1:0] small_r;
   small_t      [  MAX_ORDER-1:0] small_nxt;
   small_t      [  MAX_ORDER-1:0] near;
+  small_t      [  MAX_ORDER-1:0] near_fire;
   count_t      [  MAX_ORDER-1:0] level_down_r;
   count_t      [  MAX_ORDER-1:0] level_keep_r;
   count_t      [  MAX_ORDER-1:0] level_up_r;
@@ -109,78 +149,102 @@ module tkv_issue
   count_t      [  MAX_ORDER-1:0] level_keep_nxt;
   count_t      [  MAX_ORDER-1:0] level_up_nxt;
   count_t      [  MAX_ORDER-1:0] cap_r;
-  count_t      [  MAX_ORDER-1:0] cap_nxt;
+  count_t      [  MAX_ORDER-1:0] cap_keep;
+  count_t      [  MAX_ORDER-1:0] cap_fire;
   logic        [  MAX_ORDER-1:0] big_r;
-  logic        [  MAX_ORDER-1:0] big_nxt;
+  logic        [  MAX_ORDER-1:0] big_keep;
+  logic        [  MAX_ORDER-1:0] big_fire;
   delta_t      [  MAX_ORDER-1:0] delta;
+  logic                          init_valid_r;
+  order_t                        init_order_r;
 
   // Merge of the free in X3
   logic        [  MAX_ORDER-1:0] merge_minus;
   logic        [  MAX_ORDER-1:0] merge_plus;
+  logic        [  MAX_ORDER-1:0] init_plus;
+  count_t      [  MAX_ORDER-1:0] merge_cap_r;
   count_t      [  MAX_ORDER-1:0] merge_cap;
 
-  // Plan of the head operation
-  free_count_t [  MAX_ORDER-1:0] plan_counts;
+  // Planner inputs
+  free_count_t [  MAX_ORDER-1:0] refresh_counts;
+  free_count_t [  MAX_ORDER-1:0] look_counts;
   count_t      [  MAX_ORDER-1:0] plan_cap;
-  plan_t                         plan;
-  parts_t                        tail_parts;
-  logic        [  SHIFTED_W-1:0] tail_shifted;
-  logic        [  MAX_ORDER-1:0] tail_mask;
-  logic        [  MAX_ORDER-1:0] read_mask;
-  logic        [  MAX_ORDER-1:0] free_mask;
 
-  // Frees in X1 and X2, index 0 is X1
+  // Refresh plan of the slot's allocation
+  plan_t                         refresh_plan;
+  logic        [  MAX_ORDER-1:0] refresh_tail;
+  logic        [  MAX_ORDER-1:0] refresh_mask;
+
+  // Lookahead plan of the head
+  plan_t                         look_plan;
+  logic        [  MAX_ORDER-1:0] look_tail;
+  logic        [  MAX_ORDER-1:0] look_mask;
+  logic                          look_stale;
+
+  // Issue slot
+  logic                          slot_valid_r;
+  logic                          slot_free_r;
+  op_t                           slot_op_r;
+  plan_t                         plan_r;
+  logic        [  MAX_ORDER-1:0] slot_tail_r;
+  delta_t      [  MAX_ORDER-1:0] slot_delta;
+  logic        [  MAX_ORDER-1:0] slot_mask_r;
+  logic                          slot_stale_r;
+  logic                          slot_proof_r;
+  logic                          slot_ahead_r;
+  logic                          slot_alloc;
+
+  // Frees in X1 to X3, index 0 is X1
   logic        [FREE_STAGES-1:0] free_valid_r;
   order_t      [FREE_STAGES-1:0] free_order_r;
 
   // Allocation in X1
   logic                          alloc_valid_r;
-  order_t                        alloc_order_r;
   order_t                        alloc_source_r;
   count_t      [  MAX_ORDER-1:0] alloc_take_r;
   logic        [  MAX_ORDER-1:0] alloc_tail_r;
   logic        [  MAX_ORDER-1:0] alloc_mask_r;
   delta_t      [  MAX_ORDER-1:0] alloc_delta_r;
+  delta_t      [  MAX_ORDER-1:0] alloc_pops_r;
   avail_t      [  MAX_ORDER-1:0] queue_avail;
 
   logic                          init_seen_r;
-  logic        [  MAX_ORDER-1:0] cap_stale;
-  logic                          alloc_base_big;
-
   logic        [IDLE_CYCLES-1:0] fire_history_r;
 
   // Walker bubbles
   logic        [  MAX_ORDER-1:0] hungry_r;
-  logic        [  MAX_ORDER-1:0] probe_mask;
   logic        [   STARVE_W-1:0] starve_r;
   logic        [   BUBBLE_W-1:0] bubble_r;
-  logic                          starves;
-  logic                          bubble_hold;
   logic        [   BUBBLE_W-1:0] bubble_nxt;
-  logic                          ahead_valid;
-  logic                          ahead_r;
+  logic                          slot_starves;
+  logic                          head_starves;
 
   // Wait decisions
-  logic                          is_free;
+  logic                          head_free;
   logic                          engine_open;
-  logic                          older_free_hit;
+  logic                          plan_held;
   logic                          queue_short;
-  logic                          cap_wait;
   logic                          alloc_busy;
-  logic                          free_busy;
+  logic                          slot_busy;
+  logic                          head_busy;
   logic                          alloc_go;
   logic                          free_go;
   logic                          fire;
+  logic                          load;
+  logic                          slot_keeps_free;
+  logic                          ahead_valid;
 
   // Count changes of this cycle
   //
   // A fired plan changes the counts one cycle later, from its X1 registers,
-  // so the counts never wait for the planner. The allocation in X1 and the
-  // merge in X3 never share an order, and the initializer runs alone.
+  // so the counts never wait for the planners. The allocation in X1 and the
+  // merge in X3 never share an order, and the initializer runs alone. Its
+  // block is counted one cycle late, from a register.
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
       merge_minus[m] = i_merge.removed[m];
-      merge_plus[m]  = i_merge.inserted[m] || (i_init_blk.valid && (i_init_blk.order == order_t'(m)));
+      init_plus[m] = init_valid_r && (init_order_r == order_t'(m));
+      merge_plus[m] = i_merge.inserted[m] || init_plus[m];
 
       delta[m] = delta_t'({1'b0, merge_plus[m]}) - delta_t'({1'b0, merge_minus[m]});
       if (alloc_valid_r) begin
@@ -190,29 +254,78 @@ module tkv_issue
     end
   end
 
-  // Counts as the planner must see them
+  // Counts as the planners must see them
   //
-  // small_r is exact below SMALL_LIMIT and saturated there, so after a change
-  // of at least -16 it is still exact below NEAR_LIMIT. On the planner's path
-  // an order that the allocation in X1 leaves alone takes one of three levels
-  // registered for a change of -1, 0 and +1, which keeps the adder off it.
+  // small_r is exact below SMALL_LIMIT and saturated there. The planners see
+  // an order at one of three levels, for a merge change of -1, 0 and +1, so
+  // the merge only selects in front of them. An order that no allocation in
+  // X1 or the slot touches takes its levels from registers. A touched order
+  // adds the allocations' changes first, from registers only. Only the
+  // lookahead planner adds the slot's change, because the head moves in only
+  // when the slot is empty or fires.
   always_comb begin
+    slot_alloc = slot_valid_r && !slot_free_r;
     for (int m = 0; m < MAX_ORDER; m++) begin
       small_sum_t sum;
-      count_t     level_alloc;
-      sum = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'(delta[m]);
+      small_sum_t refresh_base;
+      small_sum_t look_base;
+      count_t     refresh_down;
+      count_t     refresh_keep;
+      count_t     refresh_up;
+      count_t     look_down;
+      count_t     look_keep;
+      count_t     look_up;
+      count_t     refresh_level;
+      count_t     look_level;
+
+      // The capacity sums leave the merge out, so they start from registers
+      sum = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'({1'b0, init_plus[m]});
+      if (alloc_valid_r) begin
+        sum = sum + small_sum_t'(alloc_delta_r[m]);
+      end
       near[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
 
-      level_alloc = (sum >= small_sum_t'(PLAN_LIMIT)) ? count_t'(PLAN_LIMIT) : count_t'(sum);
-      if (alloc_valid_r && alloc_mask_r[m]) begin
-        plan_counts[m] = free_count_t'(level_alloc);
-      end else if (merge_plus[m]) begin
-        plan_counts[m] = free_count_t'(level_up_r[m]);
-      end else if (merge_minus[m]) begin
-        plan_counts[m] = free_count_t'(level_down_r[m]);
-      end else begin
-        plan_counts[m] = free_count_t'(level_keep_r[m]);
+      slot_delta[m] = delta_t'({1'b0, slot_tail_r[m]}) - delta_t'({1'b0, plan_r.take[m]});
+      sum = sum + small_sum_t'(slot_delta[m]);
+      near_fire[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
+
+      refresh_base = small_sum_t'({1'b0, small_r[m]});
+      if (alloc_valid_r) begin
+        refresh_base = refresh_base + small_sum_t'(alloc_delta_r[m]);
       end
+      look_base = refresh_base + small_sum_t'(slot_delta[m]);
+
+      if (alloc_valid_r && alloc_mask_r[m]) begin
+        refresh_down = seen_level(refresh_base - small_sum_t'(1));
+        refresh_keep = seen_level(refresh_base);
+        refresh_up   = seen_level(refresh_base + small_sum_t'(1));
+      end else begin
+        refresh_down = level_down_r[m];
+        refresh_keep = level_keep_r[m];
+        refresh_up   = level_up_r[m];
+      end
+      if (slot_alloc && slot_mask_r[m]) begin
+        look_down = seen_level(look_base - small_sum_t'(1));
+        look_keep = seen_level(look_base);
+        look_up   = seen_level(look_base + small_sum_t'(1));
+      end else begin
+        look_down = refresh_down;
+        look_keep = refresh_keep;
+        look_up   = refresh_up;
+      end
+
+      if (merge_plus[m]) begin
+        refresh_level = refresh_up;
+        look_level    = look_up;
+      end else if (merge_minus[m]) begin
+        refresh_level = refresh_down;
+        look_level    = look_down;
+      end else begin
+        refresh_level = refresh_keep;
+        look_level    = look_keep;
+      end
+      refresh_counts[m] = free_count_t'(refresh_level);
+      look_counts[m] = free_count_t'(look_level);
 
       small_nxt[m] = (count_keep[m] >= free_count_t'(SMALL_LIMIT)) ? small_t'(SMALL_LIMIT) :
           small_t'(count_keep[m]);
@@ -227,35 +340,46 @@ module tkv_issue
 
   // Capacities
   //
-  // cap_r holds the capacity after every change up to the cycle before. The
-  // planner adds the merge of this cycle, which raises the capacity of every
-  // order up to the freed one by 2^(order-m) and of the orders above it, up
-  // to the depth, by one.
+  // cap_r holds the capacity after every change up to the cycle before,
+  // including the allocation that fired there, which is in X1 now, but not
+  // the merge of the cycle before, which merge_cap_r holds. It is loaded
+  // from one of two sums, with and without the change of the slot's
+  // allocation, so the fire only selects. The planners add both merges. A
+  // merge raises the capacity of every order up to the freed one by
+  // 2^(order-m) and of the orders above it, up to the depth, by one. The
+  // saturated sum can take a raise late because a raise is never negative,
+  // and the wide copy misses the merges, which only makes it cautious.
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
-      wide_sum_t sum;
-      logic      above;
-      sum   = '0;
-      above = 1'b0;
+      wide_sum_t keep_sum;
+      wide_sum_t fire_sum;
+      logic      keep_above;
+      logic      fire_above;
+      keep_sum   = '0;
+      fire_sum   = '0;
+      keep_above = 1'b0;
+      fire_above = 1'b0;
       for (int j = m; j < MAX_ORDER; j++) begin
         if (j - m < int'(WIDE_TERMS)) begin
-          sum = sum + wide_sum_t'(capacity_term(near[j], j - m));
+          keep_sum = keep_sum + wide_sum_t'(capacity_term(near[j], j - m));
+          fire_sum = fire_sum + wide_sum_t'(capacity_term(near_fire[j], j - m));
         end else begin
-          above = above | (near[j] != '0);
+          keep_above = keep_above | (near[j] != '0);
+          fire_above = fire_above | (near_fire[j] != '0);
         end
       end
-      big_nxt[m] = above || (sum >= wide_sum_t'(WIDE_LIMIT));
-      if (big_nxt[m] || (sum >= wide_sum_t'(CAP_LIMIT))) begin
-        cap_nxt[m] = count_t'(CAP_LIMIT);
-      end else begin
-        cap_nxt[m] = count_t'(sum);
-      end
+      big_keep[m] = keep_above || (keep_sum >= wide_sum_t'(WIDE_LIMIT));
+      big_fire[m] = fire_above || (fire_sum >= wide_sum_t'(WIDE_LIMIT));
+      cap_keep[m] = (big_keep[m] || (keep_sum >= wide_sum_t'(CAP_LIMIT))) ?
+          count_t'(CAP_LIMIT) : count_t'(keep_sum);
+      cap_fire[m] = (big_fire[m] || (fire_sum >= wide_sum_t'(CAP_LIMIT))) ?
+          count_t'(CAP_LIMIT) : count_t'(fire_sum);
     end
   end
 
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
-      logic [TKV_COUNT_W:0] raised;
+      logic [TKV_COUNT_W+1:0] raised;
       merge_cap[m] = '0;
       if (i_merge.valid && (order_t'(m) <= i_merge.order)) begin
         merge_cap[m] = count_t'(CAP_LIMIT);
@@ -267,47 +391,54 @@ module tkv_issue
       end else if (i_merge.valid && (order_t'(m) <= i_merge.depth)) begin
         merge_cap[m] = count_t'(1);
       end
-      raised = {1'b0, cap_r[m]} + {1'b0, merge_cap[m]};
-      plan_cap[m] = (raised >= (TKV_COUNT_W + 1)'(CAP_LIMIT)) ? count_t'(CAP_LIMIT) :
+      raised = {2'b0, cap_r[m]} + {2'b0, merge_cap_r[m]} + {2'b0, merge_cap[m]};
+      plan_cap[m] = (raised >= (TKV_COUNT_W + 2)'(CAP_LIMIT)) ? count_t'(CAP_LIMIT) :
           count_t'(raised);
     end
   end
 
   tkv_split_plan #(
       .MAX_ORDER(MAX_ORDER)
-  ) u_plan (
-      .i_order     (i_op.order),
-      .i_count     (i_op.count),
-      .i_free_count(plan_counts),
+  ) u_refresh (
+      .i_order     (slot_op_r.order),
+      .i_count     (slot_op_r.count),
+      .i_free_count(refresh_counts),
       .i_cap       (plan_cap),
-      .o_plan      (plan)
+      .o_plan      (refresh_plan),
+      .o_tail      (refresh_tail),
+      .o_reads     (refresh_mask)
   );
 
-  // Split tails of the plan
-  always_comb begin
-    tail_parts   = ~plan.src_used + parts_t'(1);
-    tail_shifted = SHIFTED_W'(tail_parts) << plan.order;
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      tail_mask[m] = plan.fits && (order_t'(m) < plan.src_order) && tail_shifted[m];
-    end
-  end
+  tkv_split_plan #(
+      .MAX_ORDER(MAX_ORDER)
+  ) u_lookahead (
+      .i_order     (i_op.order),
+      .i_count     (i_op.count),
+      .i_free_count(look_counts),
+      .i_cap       (plan_cap),
+      .o_plan      (look_plan),
+      .o_tail      (look_tail),
+      .o_reads     (look_mask)
+  );
 
-  // Stale capacity orders
+  // Stale capacity of the lookahead plan
   //
-  // cap_r misses the allocation in X1. It lowers the capacity of an order m
-  // at or above its own order k by at most 16, and below k by a multiple of
-  // the capacity at k, so big_r says the old value still holds.
+  // plan_cap misses only the allocation in the slot, which fires when the
+  // head moves in. It lowers the capacity of an order m at or below its
+  // source by at most 16 blocks of order max(m, k), k being its own order,
+  // so a wide copy there that reads the wide limit says that the saturated
+  // capacity still holds. Only a plan that fits can be wrong, because the
+  // missed change only lowers capacities.
   always_comb begin
-    alloc_base_big = 1'b0;
+    logic   slot_touches;
+    order_t look_top;
+    slot_touches = slot_alloc && plan_r.fits && (i_op.order <= plan_r.src_order);
+    look_top = (plan_r.order > i_op.order) ? plan_r.order : i_op.order;
+    look_stale = 1'b0;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      if (alloc_order_r == order_t'(m)) begin
-        alloc_base_big = big_r[m];
+      if (look_top == order_t'(m)) begin
+        look_stale = look_plan.fits && slot_touches && !big_r[m];
       end
-    end
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      logic still_big;
-      still_big = (order_t'(m) < alloc_order_r) ? alloc_base_big : big_r[m];
-      cap_stale[m] = alloc_valid_r && (order_t'(m) <= alloc_source_r) && !still_big;
     end
   end
 
@@ -317,91 +448,131 @@ module tkv_issue
   // insert in X3 is not counted, because it may land in the bitmap.
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
-      queue_avail[m] = avail_t'(i_queue_count[m]) + avail_t'(alloc_tail_r[m]);
+      queue_avail[m] = avail_t'(i_queue_count[m]);
       if (alloc_valid_r) begin
-        queue_avail[m] = queue_avail[m] - avail_t'(alloc_take_r[m]);
+        queue_avail[m] = queue_avail[m] + avail_t'(alloc_tail_r[m]) - avail_t'(alloc_take_r[m]);
       end
       if (merge_minus[m] && (queue_avail[m] != '0)) begin
         queue_avail[m] = queue_avail[m] - avail_t'(1);
       end
-      o_room[m]    = qcount_t'(queue_avail[m]);
-      o_stocked[m] = (small_t'(queue_avail[m]) >= near[m]);
+      o_room[m] = qcount_t'(queue_avail[m]);
     end
   end
 
-  // Wait rules
+  // Orders whose queue holds every free block
   //
-  // Frees fire back to back, because the coalescing engine patches a probe
-  // with the updates of the free ahead of it. An allocation waits for a free
-  // in X1 or X2 at or below the top order its plan reads, whose depth is not
-  // known yet. A busy map holds only the operations that touch it, and a plan
-  // that does not fit touches none. The order table never holds an operation
-  // here, because the front end holds allocations while it is busy.
+  // This is the room above against the count after this cycle's changes.
+  // The allocation in X1 changes both alike, so it drops out, except where a
+  // removed buddy meets an empty queue and did not come from it.
   always_comb begin
-    is_free     = (i_op.op == OP_FREE);
-    engine_open = i_op_valid && !i_init_blk.valid && !init_seen_r;
-
     for (int m = 0; m < MAX_ORDER; m++) begin
-      read_mask[m]  = plan.fits && (order_t'(m) >= i_op.order) && (order_t'(m) <= plan.src_order);
-      free_mask[m]  = (order_t'(m) >= i_op.order);
-      probe_mask[m] = (order_t'(m) >= i_op.order) && (m < int'(TOP_ORDER));
+      small_sum_t base;
+      logic       drained;
+      logic       covers;
+      base = small_sum_t'({1'b0, small_r[m]});
+      drained = 1'b0;
+      if (alloc_valid_r) begin
+        base = base + small_sum_t'(alloc_delta_r[m]);
+        drained = (avail_t'(i_queue_count[m]) ==
+                   avail_t'(alloc_take_r[m]) - avail_t'(alloc_tail_r[m]));
+      end else begin
+        drained = (i_queue_count[m] == '0);
+      end
+      covers = (small_t'(i_queue_count[m]) >= small_r[m]);
+      if (merge_minus[m]) begin
+        o_stocked[m] = covers || (drained && (base <= small_sum_t'(1)));
+      end else if (merge_plus[m]) begin
+        o_stocked[m] = (small_t'(i_queue_count[m]) > small_r[m]);
+      end else begin
+        o_stocked[m] = covers;
+      end
     end
-    starves = (hungry_r & probe_mask) != '0;
-    bubble_hold = (bubble_r != '0) && starves;
-    alloc_busy = plan.fits && ((i_map_busy & read_mask) != '0);
-    free_busy = (i_map_busy & free_mask) != '0;
+  end
 
-    older_free_hit = 1'b0;
+  // Fire from the slot
+  //
+  // An allocation waits for a free in X1 or X2 at or below the top order its
+  // plan reads, whose depth is not known yet, and for one in X3, whose merge
+  // the plan missed, unless the plan is proof against it. Frees fire back to
+  // back, because the coalescing engine patches a probe with the updates of
+  // the free ahead of it. A busy map holds only the operations that touch it.
+  // The order table never holds an operation here, because the front end
+  // holds allocations while it is busy.
+  always_comb begin
+    engine_open = !init_valid_r && !init_seen_r && !i_clear;
+
+    plan_held   = 1'b0;
     for (int s = 0; s < int'(FREE_STAGES); s++) begin
-      if (free_valid_r[s] && (free_order_r[s] <= plan.read_top)) begin
-        older_free_hit = 1'b1;
+      if (free_valid_r[s] && (free_order_r[s] <= plan_r.read_top) &&
+          !((s == int'(FREE_STAGES) - 1) && slot_proof_r)) begin
+        plan_held = 1'b1;
       end
     end
 
+    // Rule 3 compares the queue count with a need taken from registers only,
+    // so the count's arrival meets a single compare. need is the take plus
+    // the net pops of the allocation in X1, and a buddy removed in X3 needs
+    // one more.
     queue_short = 1'b0;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      if (plan.fits && (avail_t'(plan.take[m]) > queue_avail[m])) begin
+      need_t need;
+      need = need_t'(plan_r.take[m]) + need_t'(alloc_pops_r[m]);
+      if ((plan_r.take[m] != '0) &&
+          (merge_minus[m] ? (need_t'(i_queue_count[m]) <= need) :
+                            (need_t'(i_queue_count[m]) < need))) begin
         queue_short = 1'b1;
       end
     end
 
-    cap_wait = 1'b0;
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      if (cap_stale[m] && (order_t'(m) >= i_op.order)) begin
-        cap_wait = 1'b1;
-      end
-    end
+    alloc_busy = (i_map_busy & slot_mask_r) != '0;
+    slot_busy = (i_map_busy & above_of(slot_op_r.order)) != '0;
 
-    // The free's fire is kept apart from the planner's path
-    alloc_go = engine_open && !is_free && !older_free_hit && !queue_short && !cap_wait &&
+    alloc_go = slot_alloc && engine_open && !plan_held && !slot_stale_r && !queue_short &&
         !alloc_busy;
-    free_go = engine_open && is_free && ahead_r && !free_busy && !bubble_hold;
+    free_go = slot_valid_r && slot_free_r && slot_ahead_r && engine_open && !slot_busy;
     fire = alloc_go || free_go;
+  end
 
-    // A head free that stays is read early only when nothing holds its fire
-    // in the next cycle, so a waiting free never takes the leaf port.
+  // Move the head into the slot
+  //
+  // A free is read early only when it moves in or waits in the slot, and
+  // only when the registers show that nothing holds its fire in the next
+  // cycle. A free that kept reading while it waits would take the leaf port
+  // from the walker and the pending buffer that the slot waits for.
+  always_comb begin
+    head_free = (i_op.op == OP_FREE);
+    load = i_op_valid && engine_open && (!slot_valid_r || fire);
+    slot_keeps_free = slot_valid_r && slot_free_r && !free_go;
+    slot_starves = (hungry_r & probes_of(slot_op_r.order)) != '0;
+    head_starves = (hungry_r & probes_of(i_op.order)) != '0;
+    head_busy = (i_map_busy & above_of(i_op.order)) != '0;
+
     if (bubble_r != '0) begin
       bubble_nxt = bubble_r - 1'b1;
-    end else if (free_go && starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
+    end else if (free_go && slot_starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
       bubble_nxt = BUBBLE_W'(BUBBLE_CYCLES);
     end else begin
       bubble_nxt = '0;
     end
-    ahead_valid = engine_open && is_free && !free_go && !free_busy && !i_clear &&
-        !((bubble_nxt != '0) && starves);
+
+    if (slot_keeps_free) begin
+      ahead_valid = engine_open && !slot_busy && !((bubble_nxt != '0) && slot_starves);
+    end else begin
+      ahead_valid = load && head_free && !head_busy && !((bubble_nxt != '0) && head_starves);
+    end
   end
 
   assign o_ahead.valid = ahead_valid;
-  assign o_ahead.order = i_op.order;
-  assign o_ahead.page  = i_op.page;
+  assign o_ahead.order = slot_keeps_free ? slot_op_r.order : i_op.order;
+  assign o_ahead.page  = slot_keeps_free ? slot_op_r.page : i_op.page;
 
-  assign o_op_pop     = fire;
-  assign o_alloc_fire = alloc_go;
-  assign o_free_fire  = free_go;
-  assign o_fire_op    = i_op;
-  assign o_fire_plan  = plan;
-  assign o_free_count = count_r;
-  assign o_idle       = (fire_history_r == '0);
+  assign o_op_pop      = load;
+  assign o_alloc_fire  = alloc_go;
+  assign o_free_fire   = free_go;
+  assign o_fire_op     = slot_op_r;
+  assign o_fire_plan   = plan_r;
+  assign o_free_count  = count_r;
+  assign o_idle        = (fire_history_r == '0) && !slot_valid_r;
 
   // Control state
   //
@@ -415,49 +586,84 @@ module tkv_issue
       level_keep_r   <= '0;
       level_up_r     <= '0;
       cap_r          <= '0;
+      merge_cap_r    <= '0;
       big_r          <= '0;
+      init_valid_r   <= 1'b0;
       free_valid_r   <= '0;
       alloc_valid_r  <= 1'b0;
+      alloc_pops_r   <= '0;
+      slot_valid_r   <= 1'b0;
+      slot_ahead_r   <= 1'b0;
       init_seen_r    <= 1'b0;
       fire_history_r <= '0;
       hungry_r       <= '0;
       starve_r       <= '0;
       bubble_r       <= '0;
-      ahead_r        <= 1'b0;
     end else begin
-      count_r        <= count_keep;
-      small_r        <= small_nxt;
-      level_down_r   <= level_down_nxt;
-      level_keep_r   <= level_keep_nxt;
-      level_up_r     <= level_up_nxt;
-      cap_r          <= cap_nxt;
-      big_r          <= big_nxt;
-      free_valid_r   <= {free_valid_r[FREE_STAGES-2:0], o_free_fire};
-      alloc_valid_r  <= o_alloc_fire && plan.fits;
-      init_seen_r    <= i_init_blk.valid;
+      count_r       <= count_keep;
+      small_r       <= small_nxt;
+      level_down_r  <= level_down_nxt;
+      level_keep_r  <= level_keep_nxt;
+      level_up_r    <= level_up_nxt;
+      cap_r         <= alloc_go ? cap_fire : cap_keep;
+      merge_cap_r   <= merge_cap;
+      big_r         <= alloc_go ? big_fire : big_keep;
+      init_valid_r  <= i_init_blk.valid;
+      free_valid_r  <= {free_valid_r[FREE_STAGES-2:0], free_go};
+      alloc_valid_r <= alloc_go && plan_r.fits;
+      for (int m = 0; m < MAX_ORDER; m++) begin
+        alloc_pops_r[m] <= (alloc_go && plan_r.fits) ? -slot_delta[m] : '0;
+      end
+      init_seen_r    <= init_valid_r;
       fire_history_r <= {fire_history_r[IDLE_CYCLES-2:0], fire};
       hungry_r       <= i_short;
       bubble_r       <= bubble_nxt;
-      ahead_r        <= ahead_valid;
+      slot_ahead_r   <= ahead_valid;
+
+      if (load) begin
+        slot_valid_r <= 1'b1;
+      end else if (fire) begin
+        slot_valid_r <= 1'b0;
+      end
 
       if (hungry_r == '0 || bubble_r != '0) begin
         starve_r <= '0;
-      end else if (free_go && starves) begin
+      end else if (free_go && slot_starves) begin
         starve_r <= (starve_r == STARVE_W'(STARVE_FIRES - 1)) ? '0 : starve_r + 1'b1;
       end
     end
   end
 
+  // Slot payload, qualified by slot_valid_r. A waiting allocation takes the
+  // refresh plan of every cycle.
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      slot_free_r  <= head_free;
+      slot_op_r    <= i_op;
+      plan_r       <= look_plan;
+      slot_tail_r  <= look_tail;
+      slot_mask_r  <= look_mask;
+      slot_stale_r <= look_stale;
+      slot_proof_r <= proof_of(i_op.order, i_op.count, look_counts);
+    end else begin
+      plan_r       <= refresh_plan;
+      slot_tail_r  <= refresh_tail;
+      slot_mask_r  <= refresh_mask;
+      slot_stale_r <= 1'b0;
+      slot_proof_r <= proof_of(slot_op_r.order, slot_op_r.count, refresh_counts);
+    end
+  end
+
   // Stage payloads, qualified by the valid bits above
   always_ff @(posedge i_clk) begin
-    free_order_r   <= {free_order_r[FREE_STAGES-2:0], i_op.order};
-    alloc_order_r  <= plan.order;
-    alloc_source_r <= plan.src_order;
-    alloc_tail_r   <= tail_mask;
-    alloc_mask_r   <= read_mask;
+    free_order_r   <= {free_order_r[FREE_STAGES-2:0], slot_op_r.order};
+    alloc_source_r <= plan_r.src_order;
+    alloc_tail_r   <= slot_tail_r;
+    alloc_mask_r   <= slot_mask_r;
+    alloc_delta_r  <= slot_delta;
+    init_order_r   <= i_init_blk.order;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      alloc_take_r[m]  <= plan.take[m];
-      alloc_delta_r[m] <= delta_t'({1'b0, tail_mask[m]}) - delta_t'({1'b0, plan.take[m]});
+      alloc_take_r[m] <= plan_r.take[m];
     end
   end
 
@@ -474,33 +680,49 @@ module tkv_issue
     return (total >= longint'(CAP_LIMIT)) ? count_t'(CAP_LIMIT) : count_t'(total);
   endfunction
 
-  count_t [MAX_ORDER-1:0] cap_exact;
-  logic   [MAX_ORDER-1:0] count_wraps;
-  logic   [MAX_ORDER-1:0] take_over;
-  logic   [MAX_ORDER-1:0] queue_wraps;
-  logic   [MAX_ORDER-1:0] count_over;
-  logic                   cap_matches;
-  logic                   counts_match;
-  logic                   head_legal;
+  function automatic free_count_t seen(longint count);
+    return (count >= longint'(PLAN_LIMIT)) ? free_count_t'(PLAN_LIMIT) : free_count_t'(count);
+  endfunction
 
-  // The planner must see exactly the counts left by every older operation
+  free_count_t [MAX_ORDER-1:0] after_slot;
+  free_count_t [MAX_ORDER-1:0] exact_counts;
+  count_t      [MAX_ORDER-1:0] exact_cap;
+  plan_t                       exact_plan;
+  logic        [MAX_ORDER-1:0] exact_tail;
+  logic        [MAX_ORDER-1:0] exact_reads;
+  logic        [MAX_ORDER-1:0] count_wraps;
+  logic        [MAX_ORDER-1:0] take_over;
+  logic        [MAX_ORDER-1:0] queue_wraps;
+  logic        [MAX_ORDER-1:0] count_over;
+  logic                        refresh_counts_match;
+  logic                        look_counts_match;
+  logic                        head_legal;
+  logic        [MAX_ORDER-1:0] stocked_ref;
+
+  // Counts left by every older operation, and by the slot's allocation when
+  // it fires in this cycle
   always_comb begin
-    cap_matches  = 1'b1;
-    counts_match = 1'b1;
+    refresh_counts_match = 1'b1;
+    look_counts_match    = 1'b1;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      cap_exact[m] = exact_capacity(count_keep, m);
-      if ((order_t'(m) >= i_op.order) && (plan_cap[m] != cap_exact[m])) begin
-        cap_matches = 1'b0;
+      after_slot[m] = count_keep[m];
+      if (alloc_go) begin
+        after_slot[m] = count_keep[m] + free_count_t'(slot_delta[m]);
       end
-      if (plan_counts[m] != ((count_keep[m] >= free_count_t'(PLAN_LIMIT)) ?
-                             free_count_t'(PLAN_LIMIT) : count_keep[m])) begin
-        counts_match = 1'b0;
+      exact_counts[m] = seen(longint'(count_keep[m]));
+      exact_cap[m] = exact_capacity(count_keep, m);
+      if (refresh_counts[m] != exact_counts[m]) begin
+        refresh_counts_match = 1'b0;
+      end
+      if (look_counts[m] != seen(longint'(after_slot[m]))) begin
+        look_counts_match = 1'b0;
       end
       count_wraps[m] = (longint'(count_r[m]) + longint'(delta[m]) < 0);
-      take_over[m] = plan.fits && (free_count_t'(plan.take[m]) > count_keep[m]);
+      take_over[m] = plan_r.fits && (free_count_t'(plan_r.take[m]) > count_keep[m]);
       queue_wraps[m] = alloc_valid_r && (avail_t'(alloc_take_r[m]) >
                                          avail_t'(i_queue_count[m]) + avail_t'(alloc_tail_r[m]));
       count_over[m] = (count_r[m] > free_count_t'(NUM_PAGES >> m));
+      stocked_ref[m] = (free_count_t'(queue_avail[m]) >= count_keep[m]);
     end
     head_legal = (i_op.op != OP_RSVD) && (i_op.order <= order_t'(TOP_ORDER));
     if (i_op.op == OP_ALLOC) begin
@@ -509,6 +731,20 @@ module tkv_issue
       head_legal = head_legal && (i_op.count != '0) && (i_op.count <= count_t'(TKV_BATCH_MAX));
     end
   end
+
+  // The plan that the slot's allocation must fire with, from the exact
+  // counts and capacities of this cycle
+  tkv_split_plan #(
+      .MAX_ORDER(MAX_ORDER)
+  ) u_exact (
+      .i_order     (slot_op_r.order),
+      .i_count     (slot_op_r.count),
+      .i_free_count(exact_counts),
+      .i_cap       (exact_cap),
+      .o_plan      (exact_plan),
+      .o_tail      (exact_tail),
+      .o_reads     (exact_reads)
+  );
 
   count_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) count_wraps == '0);
@@ -519,27 +755,69 @@ module tkv_issue
   one_fire_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_alloc_fire && o_free_fire));
 
-  fire_needs_valid :
+  pop_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_pop |-> i_op_valid);
 
-  pop_is_fire :
+  pop_into_open_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_op_pop == (o_alloc_fire || o_free_fire));
+      o_op_pop |-> !slot_valid_r || o_alloc_fire || o_free_fire);
+
+  fire_from_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc_fire || o_free_fire) |-> slot_valid_r &&
+      (o_free_fire == (slot_op_r.op == OP_FREE)));
+
+  fired_plan_is_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_fire |-> (plan_r == exact_plan) && (slot_tail_r == exact_tail) &&
+                       (slot_mask_r == exact_reads));
+
+  fits_matches_capacity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_fire |-> plan_r.fits == (exact_capacity(
+      count_keep, int'(slot_op_r.order)
+  ) >= slot_op_r.count));
 
   take_within_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_fire |-> take_over == '0);
 
-  fired_cap_is_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_fire |-> cap_matches);
+  refresh_counts_are_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_alloc |-> refresh_counts_match);
 
-  fired_counts_are_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_fire |-> counts_match);
-
-  fits_matches_capacity :
+  lookahead_counts_are_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_fire |-> plan.fits == (exact_capacity(
-      count_keep, int'(i_op.order)
-  ) >= i_op.count));
+      o_op_pop && (i_op.op != OP_FREE) |-> look_counts_match);
+
+  fresh_cap_is_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_alloc |->
+      plan_cap[slot_op_r.order] == exact_capacity(
+      count_keep, int'(slot_op_r.order)
+  ));
+
+  lookahead_cap_is_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_pop && (i_op.op != OP_FREE) && look_plan.fits && !look_stale |->
+      plan_cap[i_op.order] == exact_capacity(
+      after_slot, int'(i_op.order)
+  ));
+
+  free_after_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_fire |-> $past(
+      o_ahead.valid
+  ) && ($past(
+      o_ahead.page
+  ) == o_fire_op.page) && ($past(
+      o_ahead.order
+  ) == o_fire_op.order));
+
+  ahead_from_slot_or_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ahead.valid |-> (slot_valid_r && slot_free_r && !o_free_fire) ||
+                        (o_op_pop && i_op.op == OP_FREE));
+
+  stocked_is_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stocked == stocked_ref);
 
   queue_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_wraps == '0);
@@ -555,6 +833,10 @@ module tkv_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_init_blk.valid |-> (32'(i_init_blk.block) < (NUM_PAGES >> i_init_blk.order)));
 
+  init_runs_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_blk.valid |-> !i_op_valid && !slot_valid_r);
+
   merge_depth_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_merge.valid |-> (i_merge.order <= i_merge.depth) &&
@@ -564,13 +846,8 @@ module tkv_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_merge.valid && alloc_valid_r |-> (i_merge.order > alloc_source_r));
 
-  free_after_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_free_fire |-> $past(o_ahead.valid) && ($past(o_ahead.page) == o_fire_op.page) &&
-                      ($past(o_ahead.order) == o_fire_op.order));
-
   no_fire_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !o_ahead.valid);
 
 `endif
 

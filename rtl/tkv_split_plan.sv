@@ -14,7 +14,11 @@ module tkv_split_plan
     input  count_t                      i_count,
     input  free_count_t [MAX_ORDER-1:0] i_free_count,
     input  count_t      [MAX_ORDER-1:0] i_cap,
-    output plan_t                       o_plan
+    output plan_t                       o_plan,
+
+    // Orders that receive a split tail, and orders from i_order to read_top
+    output logic [MAX_ORDER-1:0] o_tail,
+    output logic [MAX_ORDER-1:0] o_reads
 );
 
   // The orders k to k+3 give up to 16 >> d blocks each. From k+4 on a single
@@ -44,8 +48,14 @@ module tkv_split_plan
   logic   [MAX_ORDER-1:0] last_rel;
   logic   [PART_BITS-1:0] used_less;
 
+  logic   [MAX_ORDER-1:0] above_rel;
+  logic   [MAX_ORDER-1:0] tail_rel;
+  logic   [MAX_ORDER-1:0] reads_rel;
+
   count_t [MAX_ORDER-1:0] take_abs;
   logic   [MAX_ORDER-1:0] last_abs;
+  logic   [MAX_ORDER-1:0] tail_abs;
+  logic   [MAX_ORDER-1:0] reads_abs;
   order_t                 src_order;
   parts_t                 src_used;
 
@@ -129,17 +139,45 @@ module tkv_split_plan
     assign take_rel[d] = count_t'(last_rel[d]);
   end
 
+  // Tail and read orders
+  //
+  // A step below the source keeps a tail block where the unused parts of the
+  // source block, 2^n less the used ones, have a set bit. In the low n bits
+  // that is the complement of the used parts less one, and from bit 4 on it
+  // is always set.
+  always_comb begin
+    for (int d = 0; d < MAX_ORDER; d++) begin
+      above_rel[d] = 1'b0;
+      for (int j = d + 1; j < MAX_ORDER; j++) begin
+        above_rel[d] = above_rel[d] | last_rel[j];
+      end
+      if (d < int'(PART_BITS)) begin
+        tail_rel[d] = above_rel[d] && !used_less[d];
+      end else begin
+        tail_rel[d] = above_rel[d];
+      end
+      reads_rel[d] = above_rel[d] || last_rel[d];
+    end
+  end
+
   // Back into absolute orders
   always_comb begin
-    take_abs = '0;
-    last_abs = '0;
+    take_abs  = '0;
+    last_abs  = '0;
+    tail_abs  = '0;
+    reads_abs = '0;
     for (int j = 0; j < MAX_ORDER; j++) begin
       for (int d = 0; d <= j; d++) begin
-        take_abs[j] = take_abs[j] | (order_hot[j-d] ? take_rel[d] : '0);
-        last_abs[j] = last_abs[j] | (order_hot[j-d] && last_rel[d]);
+        take_abs[j]  = take_abs[j] | (order_hot[j-d] ? take_rel[d] : '0);
+        last_abs[j]  = last_abs[j] | (order_hot[j-d] && last_rel[d]);
+        tail_abs[j]  = tail_abs[j] | (order_hot[j-d] && tail_rel[d]);
+        reads_abs[j] = reads_abs[j] | (order_hot[j-d] && reads_rel[d]);
       end
     end
   end
+
+  assign o_tail  = fits ? tail_abs : '0;
+  assign o_reads = fits ? reads_abs : '0;
 
   // Source order and its used parts
   always_comb begin

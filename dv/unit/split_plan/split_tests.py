@@ -109,6 +109,8 @@ def check_plan_outputs(dut, order: int, count: int, counts: list[int]) -> bool:
     if not expected.fits:
         assert take == [0] * ORDERS_MAX, label
         assert read(dut.o_read_top) == MAX_ORDER - 1, label
+        assert read(dut.o_tail_mask) == 0, label
+        assert read(dut.o_read_mask) == 0, label
         return False
 
     assert take == expected.take + [0] * (ORDERS_MAX - MAX_ORDER), f"{label} take {take}"
@@ -122,6 +124,13 @@ def check_plan_outputs(dut, order: int, count: int, counts: list[int]) -> bool:
     for m in range(MAX_ORDER):
         bit = (unused >> (m - order)) & 1 if order <= m < expected.src_order else 0
         assert expected.tails[m] == bit, label
+
+    # The planner's own masks, against the abstract run
+    tail_mask = read(dut.o_tail_mask)
+    read_mask = read(dut.o_read_mask)
+    for m in range(MAX_ORDER):
+        assert (tail_mask >> m) & 1 == int(expected.tails[m] > 0), f"{label} tail mask {tail_mask:b}"
+        assert (read_mask >> m) & 1 == int(order <= m <= expected.src_order), f"{label} read mask {read_mask:b}"
     return True
 
 

@@ -27,6 +27,8 @@ module tb_split
     output order_t                                       o_src_order,
     output parts_t                                       o_src_used,
     output order_t                                       o_read_top,
+    output logic   [     MAX_ORDER-1:0]                  o_tail_mask,
+    output logic   [     MAX_ORDER-1:0]                  o_read_mask,
 
     // Engine outputs
     output count_t  [    MAX_ORDER-1:0]                 o_pop_n,
@@ -65,7 +67,9 @@ module tb_split
       .i_count     (i_count),
       .i_free_count(i_free_count),
       .i_cap       (i_cap),
-      .o_plan      (plan)
+      .o_plan      (plan),
+      .o_tail      (o_tail_mask),
+      .o_reads     (o_read_mask)
   );
 
   tkv_split_engine #(
