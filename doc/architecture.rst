@@ -41,9 +41,8 @@ An allocation is planned in PL, while it is the head of the issue queue, and
 moves into the issue unit's one-entry issue slot at the end of that cycle.
 It fires from the slot in IS with the plan registered in PL, so no plan
 arithmetic sits in front of the fire decision. A free needs no plan. It
-fires in IS straight from the head of the issue queue, in a cycle in which
-the slot is empty, so frees keep the timing they had before the plan stage
-was added.
+moves into the slot in the same way, presents its early read in that cycle
+(IS-1) and fires from the slot in IS, so frees still fire back to back.
 
 ========  ==============================  ========================================
 Stage     Allocation and batch            Free
@@ -52,10 +51,10 @@ PL        Head of the issue queue, plan   --
           from the counts that every
           older operation leaves, moved
           into the issue slot
-IS        In the slot. Fires when its     Head of the issue queue, slot empty.
-          registered plan is current and  Fires unless a map it touches is busy
-          no wait rule holds it, and is   or a walker bubble holds it
-          planned again otherwise
+IS        In the slot. Fires when its     In the slot, one cycle after its early
+          registered plan is current and  read. Fires unless a map it touches is
+          no wait rule holds it, and is   busy, and is read early again when
+          planned again otherwise         nothing holds its next fire
 X1        Queue pops and split tails in   Order-table check, buddy probes at every
           every map of the plan, count    order from the free's order to
           change                          MAX_ORDER-2
@@ -93,7 +92,8 @@ registered in the slot.
    While the free is in X1 or X2 its merge depth is unknown. In X3 the depth
    is known, but the registered plan was made one cycle earlier without it,
    so the allocation is planned again in that cycle, with the free's count
-   change and capacity increase folded in, and fires in the next one. The
+   change and capacity increase folded in, and fires in the next one, unless
+   its plan is proof against the merge (see the issue unit). The
    free's updates reach the maps in its X3, two cycles before the
    allocation's pops. A free above ``read_top`` holds nothing, because its
    merge changes no count that the plan reads and only raises capacities.
@@ -992,73 +992,101 @@ Issue unit (``tkv_issue``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The issue unit holds the exact free count of every order and the capacity of
-every order in its own blocks, saturated at 16. It plans every allocation one
-cycle ahead of its fire and fires at most one operation per cycle, in queue
-order. Planning and firing are two stages because together they do not fit
-in one cycle: the plan on counts corrected by the merge of the same cycle,
-followed by the queue, free and busy tests into ``o_op_pop``, missed the
-clock by 741 ps from the initializer's block input to ``o_op_pop`` in
-``make synth-unit-tkv_issue``, with a quarter of the period on every port.
+every order in its own blocks, saturated at 16. The head of the issue queue
+moves into a one-entry issue slot, and every operation fires from the slot,
+at most one per cycle and in queue order. An allocation is planned while it
+is the head (PL) and fires from the slot (IS) with the plan registered there.
+Planning and firing are two stages because together they do not fit in one
+cycle: the plan on counts corrected by the merge of the same cycle, followed
+by the queue, free and busy tests into ``o_op_pop``, missed the clock by
+741 ps from the initializer's block input to ``o_op_pop`` in ``make
+synth-unit-tkv_issue``, with a quarter of the period on every port. With the
+slot the same target meets the clock in every path group (see the figures
+below).
 
 PL and IS
 ^^^^^^^^^
 
 In PL the lookahead planner plans the allocation at the head of the issue
 queue as if the allocation in the slot fired in this cycle. The head moves
-into the slot when the slot is empty or its allocation fires, and the
+into the slot when the slot is empty or its operation fires, and the
 lookahead plan is registered with it. An allocation that stays in the slot is
 planned again every cycle by a second planner, the refresh planner, on the
-counts of that cycle, and its registered plan is replaced by the new one. A
-free at the head of the queue fires from there, without a plan, when the
-slot is empty. Both planners are instances of ``tkv_split_plan``.
+counts of that cycle, and its registered plan is replaced by the new one.
+Both planners are instances of ``tkv_split_plan``, which also gives the
+orders that receive a split tail and the orders from the requested order to
+``read_top``.
+
+A free moves into the slot in the same way, without a plan, and fires from
+there one cycle later at the earliest. It presents its early read
+(``o_ahead``) in the cycle in which it moves in, and a free that stays in
+the slot presents it again, in every cycle in which the registers show that
+it can fire next: no map from its order up shows ``o_busy`` and no walker
+bubble holds its next fire. The free moving in is held to the same test.
+``free_go`` requires ``o_ahead`` of the same free in the cycle before
+(``slot_ahead_r``). A free behind the slot presents nothing, so a map's
+walker and pending buffer keep the leaf port while the slot waits for them.
+Frees still fire back to back, because the head moves into the slot in the
+cycle in which the free ahead of it fires.
 
 =====================  ===================================================
 Slot register          Contents
 =====================  ===================================================
-``slot_valid_r``       The slot holds an allocation or batch
+``slot_valid_r``       The slot holds an operation
+``slot_free_r``        The operation is a free
 ``slot_op_r``          The operation, as popped from the issue queue
 ``plan_r``             Its plan, from the lookahead or the refresh planner
 ``slot_tail_r``        Orders that receive a split tail of the plan
-``slot_delta_r``       Count change of every order, tails less takes
 ``slot_mask_r``        Orders the plan reads, from the order to ``read_top``
 ``slot_stale_r``       The capacity that the plan read may be stale
+``slot_proof_r``       The plan stays current through an older merge
+``slot_ahead_r``       The slot's free presented ``o_ahead`` in the cycle
+                       before
 =====================  ===================================================
 
-The tail mask and the count changes are worked out in PL from the planner's
-output, so the correction that the next lookahead plan needs and the X1
+The count change of the slot's plan (tails less takes) and the pops that the
+queue-room rule charges to the allocation in X1 are worked out from these
+registers, so the correction that the next lookahead plan needs and the X1
 registers of the split engine both come from registers.
 
 =====================  ===================================================
 Signal                 Value
 =====================  ===================================================
-``alloc_go``           ``slot_valid_r``, engine open, plan current, rules 1,
-                       3 and 4 met
-``free_go``            Head is a free, slot empty, engine open, no busy map
-                       from its order up, no walker bubble
-``alloc_load``         Head is an allocation, engine open, and the slot is
-                       empty or ``alloc_go``
-``o_op_pop``           ``free_go`` or ``alloc_load``
+``alloc_go``           The slot holds an allocation, engine open, plan
+                       current, rules 1, 3 and 4 met, capacity not stale
+``free_go``            The slot holds a free, ``slot_ahead_r``, engine
+                       open, no busy map from its order up
+``load``               Head valid, engine open, and the slot is empty or
+                       fires
+``o_op_pop``           ``load``
 ``o_alloc_fire``       ``alloc_go``
 ``o_free_fire``        ``free_go``
-``o_fire_op``          ``slot_op_r`` on an allocation, the head on a free
+``o_fire_op``          ``slot_op_r``
 ``o_fire_plan``        ``plan_r``
+``o_ahead``            The free moving in, or the slot's free that stays,
+                       when nothing holds its fire in the next cycle
 =====================  ===================================================
 
-Frees pass through the slot as well, without a plan. A free at the head
-moves into the slot when the slot is empty or its operation fires, and
-``o_ahead`` carries it in that cycle, so it fires in the next cycle at the
-earliest. A free that stays in the slot presents ``o_ahead`` again only when
-the registers show no busy map from its order up and no bubble for its next
-fire, and ``free_go`` requires ``o_ahead`` of the same free in the previous
-cycle. Only the slot's free or the free moving into it is ever presented,
-never one that waits behind the slot, so a held allocation's walker keeps
-its take cycles. Frees still fire back to back: the free at the head moves
-into the slot in the cycle in which the one ahead of it fires.
+Every input of ``alloc_go`` and ``free_go`` is a register or a registered
+output of another unit, and ``load`` adds the head of the issue queue, so
+the fire decision and ``o_op_pop`` are a few levels of logic. Rule 3 compares
+the queue count of every order with a need formed from registers (the
+plan's take plus the net pops of the allocation in X1, one more where X3
+removes a buddy), so the queue count meets a single compare.
+``o_fire_plan`` is a register output, which also shortens the split
+engine's X1 paths.
 
-Every input of these terms is a register, a registered output of another
-unit or the head of the issue queue, so the fire decision and ``o_op_pop``
-are a few levels of logic. ``o_fire_plan`` is a register output, which also
-shortens the split engine's X1 paths.
+``make synth-unit-tkv_issue`` (default build, 1,876 ps, a quarter period on
+every port) gives these worst slacks:
+
+==========  =========  ===============================================
+Group       WNS (ps)   Worst path
+==========  =========  ===============================================
+reg2reg     231.7      ``small_r`` to ``slot_mask_r``
+in2reg      119.0      ``i_merge`` to ``slot_mask_r``
+reg2out     139.5      ``alloc_valid_r`` to ``o_room``
+in2out      250.5      ``i_merge`` to ``o_ahead``
+==========  =========  ===============================================
 
 Counts seen by the planners
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1075,47 +1103,50 @@ count registers                                     (head)
 Merge of the free in   Folded in                    Folded in
 X3
 Allocation in X1       Folded in                    Folded in
-Allocation in the      --                           Folded in, from
-slot, firing now                                    ``slot_delta_r``
+Allocation in the      --                           Folded in
+slot, firing now
 =====================  ===========================  ======================
 
-A plan read by an allocation that fires never misses a merge or an
-allocation in a count it reads. The merge in X3 never shares an order with
-either allocation, so the three-level trick still keeps the adder off every
-order that no allocation touches. For an order that the allocation in X1 or
-the one in the slot touches, the lookahead planner adds both changes to the
-registered copy. The copy saturates at 65. The capacity update applies only
-the allocation in X1, after which the copy is still exact up to 49, which the
-wider capacity copy below needs, and after both allocations it is exact up
-to 33, well above the 17 that a planner reads. If this three-term sum
-misses timing, the lookahead planner drops the slot's change and marks its
-plan stale whenever ``slot_mask_r`` meets the orders the head reads, which
-costs one cycle between two allocations that share an order.
+Each planner sees every order at one of three levels, for a merge change of
+-1, 0 and +1, and the merge bits only select among them. For an order that
+no allocation touches the levels are registers. For an order that the
+allocation in X1 or the one in the slot touches, the levels are the
+registered copy plus those allocations' changes, which come from registers
+as well, so no adder follows ``i_merge``. The copy saturates at 65, so after
+the takes of both allocations it is still exact up to 33, above the 17 that
+a planner reads and the 33 that the wide capacity copy below reads.
 
-``cap_r`` holds the capacity of the counts after every change up to the
-cycle before, except the allocation in X1. The planners add the X3 merge,
-which raises the capacity of every order up to the freed one by
-``2^(order-m)`` and of the orders above it, up to the depth, by one. The
-allocations in X1 and, for the lookahead planner, in the slot can lower a
-capacity that the plan reads. The wide copy of the capacities now saturates
-at 48. For an order ``m`` the capacity cannot have moved below 16 when the
-wide copy at ``max(m, k1, k2)`` reads 48, where ``k1`` and ``k2`` are the
-orders of the two allocations. Each takes at most 16 blocks at that order,
-so 16 are left there, and every block there is ``2^(max-m)`` blocks of
-order ``m``. Otherwise ``slot_stale_r`` is set with the plan. With a single
-allocation this is the test used before. For example, with 8 free blocks at
-order 0 and 4 at order 3, a BATCH of 4 at order 3 in the slot and a BATCH of
-16 at order 0 at the head, the wide copy at order 3 reads 4. The batch at the
-head moves into the slot with ``slot_stale_r`` set. In the next cycle the
-first batch is in X1, so the refresh plan is stale as well, and in the cycle
-after that the refresh planner sees a capacity of 8 and the batch answers
-``ST_NO_SPACE``. A stale capacity can cost two cycles, one more than before
-the plan stage, but never a wrong plan.
+``cap_r`` holds the capacity after every change up to the cycle before,
+including the allocation that fired there and is in X1 now, but not the
+merge of the cycle before, which ``merge_cap_r`` keeps. It is loaded from one
+of two sums, with and without the change of the slot's allocation, and the
+fire selects. The planners add both merges. A merge raises the capacity of
+every order up to the freed one by ``2^(order-m)`` and of the orders above
+it, up to the depth, by one. A saturated capacity can take a raise one cycle
+late because a raise is never negative.
+
+The refresh planner therefore reads the exact capacity, and only the
+lookahead plan can miss a change, the slot's allocation, which can lower a
+capacity that the plan reads. The wide copy of the capacities saturates at
+32. For an order ``m`` the capacity cannot have moved below 16 when the wide
+copy at ``max(m, k)`` reads 32, where ``k`` is the order of the slot's
+allocation, because that allocation takes at most 16 blocks of that order
+and every block there is ``2^(max-m)`` blocks of order ``m``. Otherwise
+``slot_stale_r`` is set with a plan that fits (a plan that does not fit is
+right whatever the allocation takes). The wide copy misses the merges too,
+which only sets ``slot_stale_r`` more often. For example, with 8 free blocks
+at order 0 and 4 at order 3, a BATCH of 4 at order 3 in the slot and a BATCH
+of 16 at order 0 at the head, the wide copy at order 3 reads 4. The batch at
+the head moves into the slot with ``slot_stale_r`` set, and in the next cycle
+the refresh planner sees a capacity of 8 and the batch answers
+``ST_NO_SPACE``. A stale capacity costs one cycle, as before the plan stage,
+and never gives a wrong plan.
 
 The initializer's block is registered at the issue unit's input and counted
-one cycle later than before, which takes ``i_init_blk`` off the planner's
-path. The engine stays closed for two cycles after the last block instead of
-one, which costs nothing because the initializer runs alone.
+one cycle later than before, which takes ``i_init_blk`` off the planners'
+paths. The engine stays closed for two cycles after the last block instead
+of one, which costs nothing because the initializer runs alone
+(``init_runs_alone`` checks that no operation is queued meanwhile).
 
 Keeping the registered plan current
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1127,27 +1158,27 @@ change what it read in between, and the slot checks both in ``t``:
   plan is stale when that free's order is at or below ``plan_r.read_top``,
   which rule 1 states together with the frees in X1 and X2. A free above
   ``read_top`` leaves every count the plan read as it was.
-- an allocation that fired in ``t-1``. Only the slot fires allocations, and
-  the lookahead plan already counts the slot's allocation of ``t-1``, so
-  nothing is missed. Its capacity effect is covered by ``slot_stale_r``.
+- an allocation that fired in ``t-1``. Only the slot fires, and the
+  lookahead plan already counts the slot's allocation of ``t-1``, so nothing
+  is missed. Its capacity effect is covered by ``slot_stale_r``.
 
-Between PL and IS only the slot's own allocation can fire, because
-operations fire in queue order and a free never fires while the slot is
-full. When the check fails, the allocation stays in the slot, the refresh plan
-of ``t`` replaces ``plan_r``, and the allocation fires in ``t+1`` at the
+When the check fails, the allocation stays in the slot, the refresh plan of
+``t`` replaces ``plan_r``, and the allocation fires in ``t+1`` at the
 earliest.
 
-The check does not fail for a plan that takes only from its own order ``k``
-(``src_order`` equal to ``k``) while the count of ``k`` that it read is above
-its need. A merge changes the count of ``k`` by one at most, removing a buddy
-there or inserting the merged block there, and leaves the orders below
-``read_top`` otherwise alone, so the policy's plan is the same whatever the
-merge depth. The block that the allocation gets still comes from the queue
-in X1, after the free's X3 update, so it is the lowest one. This keeps an
-allocation right behind a free of its order at three cycles after the free,
-and alternating allocation and free at one order at four cycles a pair, as
-before the plan stage. The refresh plan of ``t`` sees the merge of the free in X3, so the
-check fails at most once for every older free at or below ``read_top``.
+The check does not fail for a plan whose own order ``k`` held more blocks
+than the request needs when it was planned (``slot_proof_r``). Such a plan
+takes every block from order ``k``. A merge changes the count of ``k`` by
+one at most, removing a buddy there or inserting the merged block there, so
+the plan is the same whatever the merge depth. The block that the
+allocation gets still comes from the queue in X1, after the free's X3
+update, so it is the lowest one. This keeps an allocation right behind a
+free of its order at three cycles after the free, and alternating allocation
+and free at one order at four cycles a pair, as before the plan stage. The
+refresh plan of ``t`` sees the merge of the free in X3, so the check fails
+at most once for every older free at or below ``read_top``.
+``fired_plan_is_current`` compares every fired plan, with its tail and read
+masks, against a third planner fed with the exact counts and capacities.
 
 Walker bubbles
 ^^^^^^^^^^^^^^
@@ -1167,42 +1198,44 @@ runs.
 
 A free fired in cycle ``c`` probes in ``c+1``, so a bubble over the fires of
 ``c`` to ``c+2`` leaves ``c+3`` free of probes in it and two cycles before.
-Every map that a held allocation waits for thus gets a take cycle in every
-eight cycles at least, and a free is held by a bubble for at most three
-cycles. The plan stage changes none of this, because frees still fire from
-the head of the issue queue and the bubble counts their fires. A free behind
-an allocation in the slot is held by the slot, not by the bubble. The front
-end also stops accepting frees that reach such a map (see the front end), so
-the bubbles only matter for the few frees accepted before the allocation was
-held.
+The bubble holds a fire by holding the free's early read one cycle before,
+so the early reads of ``c-1`` to ``c+1`` go as well and the leaf port is
+free for the take. Every map that a held allocation waits for thus gets a
+take cycle in every eight cycles at least, and a free is held by a bubble
+for at most three cycles. A free behind an allocation in the slot is held by
+the slot, not by the bubble. The front end also stops accepting frees that
+reach such a map (see the front end), so the bubbles only matter for the few
+frees accepted before the allocation was held.
 
 What the front end sees
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``o_op_pop`` pops a free when it fires, as before, and an allocation when it
-moves into the slot, normally one cycle before it fires and earlier when it
-waits there. Up to five operations are therefore past the port and not yet
-fired, four in the issue queue and one in the slot. ``o_op_pop`` now comes
-from registers and the queue head through a few levels of logic. For the
-front end's port hold the issue unit exports ``o_room``, the queue entries of
-every order after the allocation in X1 and the buddies removed in X3, and
-``o_stocked``, set where the queue holds every free block of the order.
-``i_clear`` comes from the initializer after the engine has drained on
-``CTRL.REINIT`` and zeroes the counts, capacities, the slot and the stage
-valids, so the new pool is counted from zero. ``o_idle`` stays low while the
-slot holds an allocation, so the drain waits for it to fire.
+``o_op_pop`` pops an operation when it moves into the slot, normally one
+cycle before it fires and earlier when it waits there. Up to five
+operations are therefore past the port and not yet fired, four in the issue
+queue and one in the slot. For the front end's port hold the issue unit
+exports ``o_room``, the queue entries of every order after the allocation in
+X1 and the buddies removed in X3, and ``o_stocked``, set where the queue
+holds every free block of the order. ``o_room`` counts a take from the
+cycle after the fire on. ``i_clear`` comes from the initializer after the
+engine has drained on ``CTRL.REINIT`` and zeroes the counts, capacities, the
+slot and the stage valids, so the new pool is counted from zero. ``o_idle``
+stays low while the slot holds an operation, so the drain waits for it to
+fire.
 
 Requirements on other units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- The front end gives an allocation's queue claim back when the allocation
-  fires (``o_alloc_fire`` with ``o_fire_op``), not when it is popped, and
-  counts the slot with the issue queue wherever it relies on the claims being
-  empty. A free's claim is unchanged, because a free is popped when it fires.
-- The mark buffer's reserve covers one more allocation. Once ``o_busy`` was
-  low in ``t``, marks can still come from X2, X1 and the slot in ``t``, the
-  slot in ``t+1``, the allocation moved into the slot in ``t+1`` and the four
-  in the issue queue at the end of ``t+1``, which is nine.
+- The front end gives an allocation's queue claim back two cycles after it
+  fires (``o_alloc_fire`` with ``o_fire_op``) and a free's claim at the end
+  of its X3, not when either is popped, and counts the slot with the issue
+  queue wherever it relies on the claims being empty. With a front end that
+  still releases at the pop, the port accepts a batch while the one in the
+  slot waits for its refill, and the batch latency behind a batch misses
+  its bound.
+- The mark buffer's reserve covers every allocation that can still hand
+  marks to the table once ``o_busy`` was seen low (``MARK_RESERVE``, see the
+  front end).
 - Every free map gives ``o_queue_count`` and ``o_busy`` from registers, keeps
   the probe contract of the ordering rules with staged bank reads, and shows
   a merged insert that enters the queue in X3 in ``o_queue_count`` in the
@@ -1223,95 +1256,83 @@ and 3 are not free.
 =====  ==========================================  ==========================
 Cycle  ALLOC of order 1                            FREE of page 0
 =====  ==========================================  ==========================
-1      Accepted                                    IS, fires from the head
-2      PL, order 1 empty, no fit, ``read_top`` 9,  X1, check and probes
+1      Accepted                                    Moved into the slot,
+                                                   early read
+2      PL, order 1 empty, no fit, ``read_top`` 9,  IS, fires
        moved into the slot
-3      IS, free in X2 at order 0: waits,           X2, depth 1
+3      IS, free in X1 at order 0: waits,           X1, check and probes
        refresh still sees no fit
-4      IS, free in X3: plan stale, waits. Refresh  X3, page 1 removed, block
+4      IS, free in X2: waits                       X2, depth 1
+5      IS, free in X3: plan stale, waits. Refresh  X3, page 1 removed, block
        sees order-1 count 1, fits, ``take[1]`` 1,  0 inserted at order 1,
        ``read_top`` 1                              count change
-5      IS, fires, block 0 in the order-1 queue     Response valid
-6      X1, pops block 0
-7      X2, pages 0 and 1, response written
-8      Response valid, 7 cycles after acceptance
+6      IS, fires, block 0 in the order-1 queue     Response valid
+7      X1, pops block 0
+8      X2, pages 0 and 1, response written
+9      Response valid, 8 cycles after acceptance
 =====  ==========================================  ==========================
 
 In an idle engine the same ALLOC would be answered in 5 cycles, so the free
-delays it by 2.
+delays it by 3, within the bound of 4.
 
 Example: allocation and free alternating at one order
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The issue queue holds ALLOC, FREE, ALLOC, FREE, all at order 0, with plenty of
 free blocks at order 0. Every free's order is at or below the ``read_top`` of
-the next allocation, so rule 1 holds every allocation until the free ahead of
-it has left X3.
+the next allocation, so rule 1 holds every allocation while the free ahead
+of it is in X1 or X2, and the merge-proof plan lets it fire while the free
+is in X3.
 
 =====  ==========  ==========  ====  ====  ====  ======
 Cycle  Queue head  Slot        X1    X2    X3    Fires
 =====  ==========  ==========  ====  ====  ====  ======
 0      F1          A1          --    --    --    A1
-1      F1          --          A1    --    --    F1
-2      A2 (PL)     --          F1    A1    --    --
+1      A2 (PL)     F1          A1    --    --    F1
+2      F2          A2, waits   F1    A1    --    --
 3      F2          A2, waits   --    F1    --    --
-4      F2          A2, stale   --    --    F1    --
-5      F2          A2          --    --    --    A2
-6      F2          --          A2    --    --    F2
-7      A3 (PL)     --          F2    A2    --    --
+4      F2          A2          --    --    F1    A2
+5      A3 (PL)     F2          A2    --    --    F2
+6      F3          A3, waits   F2    A2    --    --
 =====  ==========  ==========  ====  ====  ====  ======
 
-A3 fires in cycle 10, so the pair takes five cycles, one more than before the
-plan stage. This is the tightest pattern for throughput, and it gives 0.4
-operations per cycle if the queue presents it without a break (see the
-budgets).
+A3 fires in cycle 8, so the pair takes four cycles, as before the plan
+stage. This is the tightest pattern for throughput, and it gives 0.5
+operations per cycle if the queue presents it without a break.
 
 Budgets
 ^^^^^^^
 
-The figures in the second column come from ``make test`` on the RTL before
-the plan stage (default build unless named). The third column is worked out
-from the stages above and has not been measured.
+The second column comes from ``make test`` on the RTL before the slot, the
+third from ``make -C dv test-small``, ``test-mid`` and ``test-chain`` with
+the slot and a front end that keeps an allocation's claim until after its
+fire. Each entry is the worst figure of any test of that build.
 
-=================================  =============  =================  ===========
-Bound                              Before         Added cycles       Expected
-=================================  =============  =================  ===========
-Allocation and batch, 20 cycles    14             1 (PL), 1 more on  15 to 18
-from acceptance                                   a stale capacity,
-                                                  and 1 for each
-                                                  allocation ahead
-                                                  of it that waits
-                                                  for an older
-                                                  free, at most 2
-Free, 2*MAX_ORDER+8                13 of 28,      0 on the free's    14 to 15
-                                   13 of 16 at    own path, 1 for    of 28, 14
-                                   MAX_ORDER 4    each allocation    to 15 of 16
-                                                  ahead of it, at
-                                                  most 2
-Delay of an allocation by a free,  3 (mid,        0, the idle        3
-4 cycles                           small, chain)  allocation pays
-                                                  PL as well
-One accepted request per 2         1.26 to 1.59   1 per allocation   below 2
-cycles in aggregate                cycles per     held by an older
-                                   request        free
-Alternating allocate and free,     0.701, 0.622   1 per pair         0.61, 0.52
-0.5 per cycle                      (mid)                             (mid)
-=================================  =============  =================  ===========
+=================================  ==============  ======================
+Bound                              Before (small,  With the slot (small,
+                                   mid, chain)     mid, chain)
+=================================  ==============  ======================
+Allocation, 20 cycles              7, 12, 11       8, 14, 14
+Batch, 20 cycles                   6, 9, 11        7, 15, 14
+Batch behind a batch, 20 cycles    6, 11, 13       7, 15, 15
+Free, 2*MAX_ORDER+8                5 of 16, 13 of  6 of 16, 13 of 28,
+                                   28, 13 of 16    16 of 16
+Delay of an allocation by a free,  3, 3, 3         3, 3, 3
+4 cycles
+Cycles per accepted request,       2.84, 1.50,     3.83, 1.55, 1.76
+at most 2                          1.59
+Alternating allocate and free,     0.334, 0.622,   0.251, 0.619, 0.731
+at least 0.5 per cycle             0.701
+=================================  ==============  ======================
 
-An allocation that enters an empty slot pays the PL cycle, and every request
-behind it fires one cycle later with it. Between a request and the port
-there are at most two such allocations, in the slot and in the issue queue,
-each behind a free. The free budget at MAX_ORDER 4 keeps one cycle of
-margin at most. Allocations that follow allocations still fire back to back, because the
-lookahead plan counts the allocation in the slot. The alternating figure is
-the one at risk. The 8-stream test does not present strict alternation,
-because frees of other streams go while an allocation waits for its turn, so
-the issue queue sees runs. Runs of ``r`` allocations and ``r`` frees take
-``2r+2`` cycles before the plan stage and ``2r+3`` after it, and the measured
-0.701 and 0.622 correspond to runs of 2.3 and 1.6, which give the expected
-0.61 and 0.52. Strict alternation would give 0.4, below the bound. The small
-build, which is limited by its two response slots, loses one cycle per
-allocation as well and drops further below its listed figure.
+Every allocation pays the PL cycle once, and a free pays one cycle in the
+slot when it enters an empty issue queue. Allocations that follow
+allocations still fire back to back, because the lookahead plan counts the
+allocation in the slot, and frees fire back to back through the slot. The
+free bound at MAX_ORDER 4 has no margin left in the chain build
+(``test_batch_not_starved``). The small build has one stream with two
+response slots, so every cycle of latency costs it throughput, and its
+throughput rows stay listed known misses, now further below the bound.
 
 Front end (``tkv_frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -410,3 +410,12 @@ Fourth review
        reserve of eight is replaced by it.
      - Order table unit test ``order_table_batches_after_busy_low``,
        assertion ``a_no_overflow`` in every simulation
+   * - U6
+     - The issue unit added the split tails of the head's plan to ``o_room``
+       in the next cycle even when that plan did not fire, so a waiting
+       allocation with a tail at an empty order showed one queue entry there
+       that did not exist.
+     - Low
+     - The tails of the allocation in X1 count only while it is valid.
+     - ``stocked_is_exact`` checks ``o_stocked`` against the room; no check
+       compares ``o_room`` with the queue directly
