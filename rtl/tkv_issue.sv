@@ -849,17 +849,16 @@ module tkv_issue
   no_fire_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !o_ahead.valid);
 
-  // Progress of a free at the head
-  // Once no map from its order up is busy and the initializer sends nothing,
-  // only a walker bubble can hold a free, and a bubble lasts at most
-  // BUBBLE_CYCLES cycles.
-  localparam int unsigned FREE_WAIT_W = $clog2(BUBBLE_CYCLES + 2);
+  // Progress of a free in the slot
+  // Once no map from its order up is busy and the engine is open, only a
+  // walker bubble can hold a free, for at most BUBBLE_CYCLES cycles, and the
+  // free fires in the cycle after its early read.
+  localparam int unsigned FREE_WAIT_W = $clog2(BUBBLE_CYCLES + 3);
 
   logic [FREE_WAIT_W-1:0] free_wait_r;
   logic                   free_clear_to_go;
 
-  assign free_clear_to_go = i_op_valid && (i_op.op == OP_FREE) && !i_clear && !i_init_blk.valid
-      && ((i_map_busy & free_mask) == '0);
+  assign free_clear_to_go = slot_valid_r && slot_free_r && engine_open && !slot_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !free_clear_to_go || o_free_fire) begin
@@ -871,7 +870,7 @@ module tkv_issue
 
   a_free_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_clear_to_go && (free_wait_r == FREE_WAIT_W'(BUBBLE_CYCLES)) |-> o_free_fire);
+      free_clear_to_go && (free_wait_r == FREE_WAIT_W'(BUBBLE_CYCLES + 1)) |-> o_free_fire);
 `endif
 
 endmodule
