@@ -287,6 +287,14 @@ def test_split_example():
     model.check_invariants()
 
 
+def test_free_order_of_and_reserved_ranges():
+    model = BuddyModel(4096, 4, [(0, 8), (16, 4096 - 16)])
+    model.apply(Op.ALLOC, 0, 0, 0)
+    assert [model.free_order_of(page) for page in range(8, 16)] == [None, 0, 1, 1, 2, 2, 2, 2]
+    assert model.free_order_of(0) is None
+    assert model.reserved_ranges == [(0, 8), (16, 4096)]
+
+
 def test_reserved_range_example():
     model = BuddyModel(1 << 12, 4, [(5, 6)])
     expected = [(0, 2), (4, 0), (11, 0), (12, 2)] + [(page, 3) for page in range(16, 1 << 12, 8)]

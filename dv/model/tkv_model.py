@@ -248,6 +248,18 @@ class BuddyModel:
         """Read-only view of the live allocations, first page to order."""
         return types.MappingProxyType(self._live)
 
+    def free_order_of(self, page: int):
+        """Order of the free block that holds the page, or None."""
+        for order in range(self.max_order):
+            if page & ~((1 << order) - 1) in self._free[order]:
+                return order
+        return None
+
+    @property
+    def reserved_ranges(self) -> list[tuple[int, int]]:
+        """Reserved pages inside the pool as sorted, disjoint half-open ranges."""
+        return list(self._reserved)
+
     def is_reserved(self, page: int) -> bool:
         index = bisect.bisect_right(self._reserved_starts, page) - 1
         return index >= 0 and page < self._reserved[index][1]
