@@ -13,8 +13,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge
 
-from overlap import format_overlap, overlap_shares
+import tkv_cover
+from overlap import format_overlap, overlap_shares, overlap_times
 from tkv_config import Build, current
+from tkv_cover import PortCover
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import (
     ALLOC_BOUND,
@@ -56,6 +58,9 @@ CLOCK_PERIOD_NS = 2
 # this long is taken as hung.
 HANG_CYCLES = 4000
 
+# Cycles that the STATUS polls of wait_init can add to the initialization time
+INIT_POLL_SLACK = 40
+
 
 ALLOCATING = (Op.ALLOC, Op.BATCH)
 
@@ -94,6 +99,8 @@ def tkv_test(**options):
                 record(Outcome(test, "responses", 1, 0, "known"))
                 dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
                 return
+            finally:
+                tkv_cover.save()
             # A row for every test or build is judged over the whole run by make -C dv targets
             if listed is not None and ANY in (listed.test, listed.build):
                 record(Outcome(test, "responses", 0, 0, "pass"))
@@ -156,6 +163,22 @@ class Ticket:
 
     # Cycles in which an older response on the stream was valid and not taken
     blocked: int = 0
+    # First cycle of i_req_valid, and the cycles of the wait for acceptance in
+    # which the stream's own oldest response was valid and not taken
+    present_cycle: Optional[int] = None
+    own_held_cycles: list[int] = field(default_factory=list)
+
+    @property
+    def own_held(self) -> int:
+        return len(self.own_held_cycles)
+
+    @property
+    def port_hold(self) -> int:
+        return self.accept_cycle - self.present_cycle - self.own_held
+
+    @property
+    def from_valid(self) -> int:
+        return self.port_hold + self.latency
 
     @property
     def latency(self) -> int:
@@ -268,6 +291,7 @@ class Scoreboard:
 
     def reset(self) -> None:
         self.model = self.new_model()
+        self.env.cover.reset()
         for held in self.held_intervals:
             held.clear()
         for queue in self.expected:
@@ -278,6 +302,7 @@ class Scoreboard:
 
     def on_accept(self, cycle: int, ticket: Ticket) -> None:
         request = ticket.request
+        facts = self.env.cover.before(self.model, request.op, request.order, request.page)
         status, pages = self.model.apply(request.op, request.order, request.count, request.page)
         try:
             self.model.check_invariants()
@@ -295,6 +320,7 @@ class Scoreboard:
         self.applied += 1
         self.expected[ticket.stream].append(ticket)
         self.history.append(ticket)
+        self.env.cover.accept(self.model, ticket, facts)
 
     def on_response(self, stream: int, first_cycle: int, cycle: int, tag: int, status: int, count: int, pages: list[int]) -> Ticket:
         queue = self.expected[stream]
@@ -427,9 +453,14 @@ class Env:
         self.streams = build.num_streams
         self.drivers = [StreamDriver(s, random.Random(self.rng.random()), build.tag_w) for s in range(self.streams)]
         self.monitors = [StreamMonitor(s, random.Random(self.rng.random())) for s in range(self.streams)]
+        self.cover = PortCover(build.max_order, build.num_streams, free_bound(build.max_order))
         self.scoreboard = Scoreboard(self)
         self.apb = ApbDriver(self)
         self._driven = {}
+        # Tickets in the engine at the last reset, and the cycles of REINIT writes
+        self.reset_in_flight: list[tuple[int, list[Ticket]]] = []
+        self.reset_presenting = False
+        self.reinits: list[int] = []
         # First cycle each stream presented its waiting ALLOC or BATCH, and
         # how many ALLOC or BATCH requests of other streams went ahead since
         self.waiting_since: list[Optional[int]] = [None] * self.streams
@@ -456,6 +487,8 @@ class Env:
     async def create(cls, dut, seed: int, budget: int, name: str = "") -> "Env":
         """Budget counts the cycles of the test itself, and every reset adds
         its own initialization allowance."""
+        # Hits of a test that ended before its finish are kept too
+        tkv_cover.save()
         env = cls(dut, seed, budget, name)
         Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
         env._task = cocotb.start_soon(env._run())
@@ -480,6 +513,8 @@ class Env:
             self.in_reset = True
             self.reset_seen = 0
             self.dut.i_rst_n.value = 0
+            self.reset_in_flight = [(s, list(queue)) for s, queue in enumerate(self.scoreboard.expected) if self.monitors[s].held is None]
+            self.reset_presenting = all(driver.current is not None for driver in self.drivers)
             for driver in self.drivers:
                 driver.clear()
             for monitor in self.monitors:
@@ -520,6 +555,8 @@ class Env:
         self.init_cycles.append(self.cycle - start)
         self.last_progress = self.cycle
         blocks = len(self.model.initial_blocks)
+        if self.cycle - start <= 128 + 2 * blocks + INIT_POLL_SLACK:
+            tkv_cover.hit("review.T13")
         self.dut._log.info(
             "initialization finished within %d cycles, the specification gives about %d",
             self.cycle - start,
@@ -584,6 +621,8 @@ class Env:
                     presented[s] = ticket
                     if ticket is not None:
                         request = ticket.request
+                        if ticket.present_cycle is None:
+                            ticket.present_cycle = self.cycle
                         valid |= 1 << s
                         tag |= (request.tag & mask(tag_w)) << (tag_w * s)
                         op |= (request.op & mask(OP_W)) << (OP_W * s)
@@ -607,6 +646,8 @@ class Env:
             # Outputs are registered, so they may still be high in the first reset cycle
             if self.in_reset:
                 self.reset_seen += 1
+                if self.reset_seen == 1:
+                    self._cover_reset(rsp_valid)
                 if self.reset_seen > 1 and (req_ready or rsp_valid):
                     raise TestbenchError(
                         f"o_req_ready 0x{req_ready:x} or o_rsp_valid 0x{rsp_valid:x} high in reset at cycle {self.cycle}"
@@ -628,12 +669,25 @@ class Env:
                     self.waiting_since[s] = self.cycle
                     self.overtaken[s] = 0
 
+            # Responses held back by their streams
+            held_back = rsp_valid & ~ready
+            for s in range(self.streams):
+                if held_back >> s & 1:
+                    tkv_cover.hit(f"held_response.{s}")
+                    if presented[s] is not None:
+                        presented[s].own_held_cycles.append(self.cycle)
+
             # Acceptances, at most one per cycle
             accepted = valid & req_ready
             if accepted & (accepted - 1):
                 raise TestbenchError(f"streams 0x{accepted:x} were all accepted at cycle {self.cycle}")
             if accepted:
                 s = accepted.bit_length() - 1
+                if presented[s].request.op in ALLOCATING:
+                    for other in range(self.streams):
+                        waiting = presented[other]
+                        if other != s and waiting is not None and waiting.request.op in ALLOCATING and held_back >> other & 1:
+                            tkv_cover.hit("review.T11")
                 self._note_fairness(s, presented[s])
                 self.scoreboard.on_accept(self.cycle, presented[s])
                 self.drivers[s].accepted()
@@ -669,6 +723,7 @@ class Env:
                     self.last_progress = self.cycle
                     self.lifetimes.append((ticket.accept_cycle, ticket.response_cycle))
                     self.latency.setdefault(ticket.kind(), []).append(ticket.latency)
+                    tkv_cover.COVERAGE.note_latency(ticket.latency)
                     for listener in self.listeners:
                         listener(ticket)
 
@@ -676,6 +731,40 @@ class Env:
             waiting = self.scoreboard.outstanding() or any(d.current is not None for d in self.drivers)
             if waiting and self.cycle - self.last_progress > HANG_CYCLES:
                 raise TestbenchError(self._hang_report())
+
+    def _cover_reset(self, rsp_valid: int) -> None:
+        """A response that shows in the first reset cycle left the engine
+        before the reset edge, so its stream is left out."""
+        tickets = [t for s, queue in self.reset_in_flight if not rsp_valid >> s & 1 for t in queue]
+        in_flight = self.cover.event(tickets, self.cycle)
+        if in_flight and self.reset_presenting:
+            tkv_cover.hit("corner.reset_full_traffic")
+        self.reset_in_flight = []
+
+    def note_reinit(self, cycle: int) -> None:
+        """CTRL.REINIT written in the access cycle given. Its in-flight
+        requests are counted once they have been answered."""
+        self.reinits.append(cycle)
+
+    def _cover_reinits(self) -> None:
+        for cycle in self.reinits:
+            window = [t for t in self.scoreboard.history if t.accept_cycle is not None and cycle - HANG_CYCLES < t.accept_cycle < cycle]
+            # A response kept from showing by an older one may have left the engine already
+            blocked = {
+                t.stream
+                for t in window
+                if t.response_cycle is not None and t.response_cycle <= cycle < t.taken_cycle
+            }
+            tickets = [
+                t for t in window if t.stream not in blocked and t.response_cycle is not None and t.response_cycle > cycle
+            ]
+            if self.cover.event(tickets, cycle):
+                tkv_cover.hit("review.T7")
+        self.reinits = []
+
+    def _cover_contention(self) -> None:
+        for level, duration in overlap_times(self.lifetimes).items():
+            tkv_cover.hit(f"contention.{min(level, tkv_cover.MAX_STREAMS)}", duration)
 
     def _note_fairness(self, stream: int, ticket: Ticket) -> None:
         if ticket.request.op not in ALLOCATING:
@@ -869,9 +958,38 @@ class Env:
                 figure = "batch latency behind batch"
             detail = f"{ticket.request.describe()} on stream {ticket.stream} accepted at cycle {ticket.accept_cycle}"
             self.measure(figure, ticket.latency, bound, detail)
+            if request.op in ALLOCATING:
+                detail += f", presented at cycle {ticket.present_cycle}"
+                self.measure("valid to response", ticket.from_valid, None, detail)
+        # The wait at the port counts for refused allocations too
+        for ticket in self.scoreboard.history:
+            if ticket.request.op in ALLOCATING and ticket.accept_cycle is not None and ticket.present_cycle is not None:
+                detail = (
+                    f"{ticket.request.describe()} on stream {ticket.stream} presented at cycle {ticket.present_cycle}, "
+                    f"accepted at cycle {ticket.accept_cycle}, {ticket.own_held} cycles with its own response held"
+                )
+                self.measure("port hold", ticket.port_hold, None, detail)
         if self.fairness_worst is not None:
             waited, detail = self.fairness_worst
             self.measure("fairness", waited, fairness_bound(self.streams), detail)
+
+    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str) -> None:
+        """Cycles from taking the allocation turn to acceptance, for the
+        allocations among the tickets. The turn is taken no earlier than the
+        presentation and the cycle after the previous allocation's acceptance,
+        because no other allocation is accepted while one holds the turn. The
+        figure can only come out longer than the true hold."""
+        wanted = {id(t) for t in tickets}
+        previous = None
+        for ticket in sorted((t for t in self.scoreboard.history if t.accept_cycle is not None), key=lambda t: t.sequence):
+            if ticket.request.op not in ALLOCATING:
+                continue
+            if id(ticket) in wanted and ticket.present_cycle is not None:
+                start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
+                own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start)
+                detail = f"{what}: {ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}"
+                self.measure("turn hold", ticket.accept_cycle - start - own, bound, detail)
+            previous = ticket.accept_cycle
 
     def check_figures(self) -> None:
         """Write every figure to the results file and fail on a miss that is not listed."""
@@ -882,8 +1000,10 @@ class Env:
         for figure, (value, bound, detail) in self.figures.items():
             outcome = judge(test, build, figure, value, bound)
             record(outcome)
-            text = f"{figure} {format_value(value)} against {format_value(bound)}"
-            if outcome.status == "fail":
+            text = f"{figure} {format_value(value)} against {'no bound' if bound is None else format_value(bound)}"
+            if outcome.status == "measured":
+                log.info("measured, no bound stated: %s %s, worst %s", figure, format_value(value), detail)
+            elif outcome.status == "fail":
                 misses.append(f"{text} ({detail})")
                 log.error("TARGET MISSED %s on %s: %s, worst %s", test, build, text, detail)
             elif outcome.status == "known":
@@ -901,5 +1021,8 @@ class Env:
         await self.settle()
         self.report()
         self.raise_error()
+        self._cover_reinits()
+        self._cover_contention()
+        tkv_cover.save()
         self.measure_latencies()
         self.check_figures()

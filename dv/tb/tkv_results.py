@@ -7,7 +7,7 @@ import sys
 
 from tkv_targets import ANY, FIGURES, KNOWN_MISSES
 
-STATUSES = ("pass", "known", "fail", "listed-pass")
+STATUSES = ("pass", "known", "fail", "listed-pass", "measured")
 
 
 def read_build(path: str) -> list[list[str]]:

@@ -21,6 +21,21 @@ def fairness_bound(num_streams: int) -> int:
     return num_streams - 1
 
 
+# Refill of 16 blocks at an order with one free block in every leaf word, the
+# figure that the interface gives for 2^20 pages and the largest one for that
+# layout in the refill table of the architecture
+REFILL_LEAF_WORDS = 21
+MARK_DRAIN = 176
+
+
+def turn_hold_bound(num_streams: int, max_order: int, refills: list[int], table: bool) -> int:
+    """Longest hold at the port of a request that holds the allocation turn,
+    for the refill or drain time of every order it waits at and a wait for
+    the order table."""
+    older = max(ALLOC_BOUND, free_bound(max_order))
+    return 3 + (num_streams - 1) + sum(older + wait for wait in refills) + (older + MARK_DRAIN if table else 0)
+
+
 # Figures, with True where a higher value is better
 FIGURES = {
     "alloc latency": False,
@@ -32,6 +47,10 @@ FIGURES = {
     "accepted per cycle": True,
     "fairness": False,
     "responses": False,
+    # Measured with no bound until the specification states one
+    "port hold": False,
+    "valid to response": False,
+    "turn hold": False,
 }
 
 
@@ -101,13 +120,16 @@ class Outcome:
     note: str = ""
 
     def line(self) -> str:
-        return "\t".join([self.test, self.figure, format_value(self.value), format_value(self.bound), self.status])
+        bound = "-" if self.bound is None else format_value(self.bound)
+        return "\t".join([self.test, self.figure, format_value(self.value), bound, self.status])
 
 
 def judge(test: str, build: str, figure: str, value: float, bound: float, note: str = "") -> Outcome:
     if figure not in FIGURES:
         raise ValueError(f"unknown figure {figure!r}")
     higher_is_better = FIGURES[figure]
+    if bound is None:
+        return Outcome(test, figure, value, bound, "measured", note)
     met = value >= bound if higher_is_better else value <= bound
     listed = known_miss(test, build, figure)
     if met:

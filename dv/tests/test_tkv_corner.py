@@ -4,6 +4,7 @@ from __future__ import annotations
 
 import copy
 
+import tkv_cover
 from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
@@ -166,6 +167,8 @@ async def test_batch_free_alloc_sequence(dut):
         else:
             env.expect(alloc, Status.NO_SPACE, [])
         rounds[variant] = alloc.latency
+        if batch.sequence < free.sequence < alloc.sequence and alloc.accept_cycle - batch.accept_cycle <= 4:
+            tkv_cover.hit("review.R3")
         dut._log.info("%s: order-1 allocation latency %d cycles, target %d", variant, alloc.latency, ALLOC_BOUND)
         await env.check_free_counts()
         await env.free_all()

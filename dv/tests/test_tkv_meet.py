@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import tkv_cover
 from tkv_env import BATCH_MAX, Env, Request, tkv_test
 from tkv_helpers import first_of, race
 from tkv_model import Op, Status
@@ -137,6 +138,7 @@ async def test_free_below_queue_head(dut):
         env.expect(await env.do(Request(Op.FREE, order=0, page=page)), Status.OK)
         ticket = await env.do(Request(Op.ALLOC, order=0))
         env.expect(ticket, Status.OK, [page])
+        tkv_cover.hit("review.R1")
 
     # Allocate a block, then free its buddy in the next cycle
     for order in range(build.max_order - 1):

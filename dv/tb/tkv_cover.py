@@ -1,0 +1,427 @@
+"""Test-plan cover points of the top-level testbench, and their check over builds."""
+
+from __future__ import annotations
+
+import os
+import sys
+from typing import Optional
+
+MAX_STREAMS = 8
+MAX_ORDERS = 10
+BATCH_MAX = 16
+# Age of an operation at a reset or REINIT edge, 0 for the edge after its
+# acceptance edge. An operation answered after L cycles is inside at ages 0
+# to L-2, so those ages are required for the longest latency L seen over the
+# builds.
+MAX_AGE = 64
+LONGEST = "longest-latency"
+
+OP_STATUSES = {
+    "alloc": ("ok", "no_space", "bad_request"),
+    "batch": ("ok", "no_space", "bad_request"),
+    "free": ("ok", "bad_request", "bad_range", "misaligned", "not_allocated", "wrong_order"),
+    "reserved": ("bad_request",),
+}
+
+# Design review rows with the top-level test that makes each one's situation
+REVIEW_ROWS = {
+    "R1": ("test_free_below_queue_head", "a free below the lowest queued blocks of its order, answered by the next allocation"),
+    "R2": ("test_frees_back_to_back_all_streams", "FREEs accepted in 8 consecutive cycles"),
+    "R3": ("test_batch_free_alloc_sequence", "a BATCH, a FREE of another order and an ALLOC accepted within 4 cycles in that order"),
+    "R4": ("test_batch_scattered", "a BATCH of 16 at order 0 whose blocks lie in 16 different leaf words"),
+    "R5": ("test_double_free_back_to_back", "two FREEs of one block in consecutive cycles, the second NOT_ALLOCATED"),
+    "R6": ("test_frees_behind_batch", "a FREE accepted within 2 cycles of a BATCH of 16"),
+    "R7": ("test_reg_watermark_thresholds", "a watermark above 16 blocks that clears with AVAIL above it"),
+    "R8": ("make synth-pnr", "area of the arrays"),
+    "R9": ("test_batch_capacity", "a BATCH that fits only on the capacity of three or more orders"),
+    "R10": ("test_free_judged_before_younger_alloc", "a FREE answered NOT_ALLOCATED and, in the next cycle, an allocation of a larger block holding its page"),
+    "R11": ("test_free_merges_with_split_tails", "an ALLOC that splits a larger block, and a FREE of its block in the next cycle"),
+    "S1": ("test_queue_tail_pair_merge", "a free that pushes the queue's last block out, and a free of its buddy within a cycle"),
+    "S2": ("test_free_meets_bitmap_head", "a free whose buddy is the first block beyond the queue, with a BATCH of 16 within 2 cycles"),
+    "S3": ("test_full_pool_free_then_alloc", "a FREE into an empty order, and an ALLOC of that order within 2 cycles that returns it"),
+    "S4": ("test_batch_not_starved", "a BATCH of 16 granted while other streams take batches from one free page per leaf word"),
+    "S5": ("test_chained_frees", "frees on several streams back to back over one region, merged to the top order"),
+    "S6": ("test_free_wrong_order_pair", "FREEs of one page at two orders in consecutive cycles, one OK and one refused"),
+    "T1": ("order table unit test", "a second FREE of a block right after the FREE that takes it out of the mark buffer"),
+    "T2": ("test_batch_heavy_throughput", "batches of 64 blocks or more within 32 cycles, and a request right behind them"),
+    "T3": ("test_batch_heavy_throughput", "on one stream, a BATCH of 16 within 2 cycles of a BATCH of 15 or 16 at its order"),
+    "T4": ("free map unit test", "a remove or probe in the cycle a walker word loads"),
+    "T5": ("free map unit test", "a staging append in the cycle of an update"),
+    "T6": ("free map unit test", "a pending bitmap write in flight meets a remove of its block"),
+    "T7": ("test_reg_reinit", "a REINIT written with an operation in flight"),
+    "T8": ("test_full_pool_free_then_alloc", "a FREE that merges with the only free block of its order, and an ALLOC of that order within 2 cycles"),
+    "T9": ("test_refill_under_frees", "an allocation held for a refill while frees on other streams probe its order"),
+    "T10": ("issue unit assertions", "a BATCH refused in the cycle after a BATCH of a higher order that it would have fitted before"),
+    "T11": ("test_random_mixed", "an allocation accepted while another stream presents one and holds back its own response"),
+    "T12": ("bank RAM unit test", "a documentation fault"),
+    "T13": ("test_reg_reset_values", "initialization within 128 cycles plus two per block, with the polling slack"),
+}
+
+
+def _registry() -> dict[str, str]:
+    points = {}
+    for op in OP_STATUSES:
+        points[f"op.{op}"] = f"{op} request accepted"
+    for op, statuses in OP_STATUSES.items():
+        for status in statuses:
+            points[f"status.{op}.{status}"] = f"{op} answered {status}"
+    for op in ("alloc", "batch", "free"):
+        for order in range(MAX_ORDERS):
+            points[f"order.{op}.{order}"] = f"{op} of order {order} answered OK"
+    points["order.above_max"] = "request of an order at or above MAX_ORDER"
+    for count in range(1, BATCH_MAX + 1):
+        points[f"batch.count.{count}"] = f"BATCH of {count} answered OK"
+    points["batch.partial_find"] = "BATCH answered NO_SPACE while some but not all of its blocks were free"
+    points["corner.free_buddy_alloc"] = "FREE and an allocation of its buddy pair accepted in consecutive cycles"
+    points["corner.batch_fails_after_find"] = "partial-find NO_SPACE BATCH, then an allocation of its order answered OK within 4 cycles"
+    points["corner.exhaustion_mid_coalesce"] = "allocation at an exhausted order accepted while a FREE that refills it is coalescing"
+    points["corner.reserved_unaligned_alloc"] = "allocated block that ends or starts at an unaligned reserved boundary"
+    points["corner.reserved_free"] = "FREE of a reserved page, answered NOT_ALLOCATED"
+    points["corner.reset_full_traffic"] = "reset while every stream presents a request and an operation is in flight"
+    for row, (test, situation) in REVIEW_ROWS.items():
+        points[f"review.{row}"] = f"{situation} ({test})"
+    for level in range(1, MAX_STREAMS + 1):
+        points[f"contention.{level}"] = f"{level} requests in flight{' or more' if level == MAX_STREAMS else ''}, in cycles"
+    for stream in range(MAX_STREAMS):
+        points[f"held_response.{stream}"] = f"stream {stream} response valid with i_rsp_ready low, in cycles"
+    for age in range(MAX_AGE + 1):
+        points[f"in_flight_at_reset.{age}"] = f"reset or REINIT at the edge {age} cycles after an operation's acceptance edge"
+    return points
+
+
+POINTS = _registry()
+
+# Points that no top-level test can hit, with the reason
+KNOWN_UNHIT = {
+    "review.R8": "an area finding with no simulation situation, measured by make synth-pnr",
+    "review.T1": "no top-level test frees a block twice right behind its own allocation, the order table unit test makes the race",
+    "review.T4": "the walker load cycle cannot be placed from the ports, the free map unit tests make it",
+    "review.T5": "the staging append cannot be placed from the ports, the free map unit tests make it",
+    "review.T6": "the pending bitmap write cannot be placed from the ports, the free map unit test makes it",
+    "review.T10": "the directed case was run once outside the suite and no top-level test repeats it",
+    "review.T12": "a documentation fault with no simulation situation",
+}
+for _name in KNOWN_UNHIT:
+    if _name not in POINTS:
+        raise KeyError(f"known unhit point {_name!r} is not registered")
+
+
+class Coverage:
+    """Hits of one simulation, which runs every test of one build."""
+
+    def __init__(self) -> None:
+        self.hits = {name: 0 for name in POINTS}
+        self.longest = 0
+
+    def hit(self, name: str, count: int = 1) -> None:
+        if name not in self.hits:
+            raise KeyError(f"unknown cover point {name!r}")
+        self.hits[name] += count
+
+    def note_latency(self, cycles: int) -> None:
+        if cycles > self.longest:
+            self.longest = cycles
+
+    def write(self, path: str) -> None:
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write("# point\thits\n")
+            handle.write(f"{LONGEST}\t{self.longest}\n")
+            for name, hits in self.hits.items():
+                handle.write(f"{name}\t{hits}\n")
+
+
+COVERAGE = Coverage()
+
+
+def hit(name: str, count: int = 1) -> None:
+    COVERAGE.hit(name, count)
+
+
+def covers_path() -> Optional[str]:
+    results = os.environ.get("TKV_RESULTS")
+    return None if results is None else os.path.join(os.path.dirname(results), "covers.txt")
+
+
+def save() -> None:
+    """Write the hits so far. Every test of the build calls this at its end."""
+    path = covers_path()
+    if path is None:
+        raise RuntimeError("TKV_RESULTS is not set, so the cover points cannot be written")
+    COVERAGE.write(path)
+
+
+# Port situations
+
+OP_NAMES = {0: "alloc", 1: "free", 2: "batch", 3: "reserved"}
+STATUS_NAMES = {0: "ok", 1: "no_space", 2: "bad_request", 3: "bad_range", 4: "misaligned", 5: "not_allocated", 6: "wrong_order"}
+ALLOC, FREE, BATCH = 0, 1, 2
+OK, NO_SPACE, NOT_ALLOCATED, WRONG_ORDER = 0, 1, 5, 6
+LEAF_WORD = 64
+# Accepted requests kept for the situations that span a few cycles
+WINDOW_CYCLES = 32
+
+
+class PortCover:
+    """Finds the situations of the cover points in the accepted requests of
+    one environment. The scoreboard hands over every request at acceptance,
+    with the model state before it and the model's answer."""
+
+    def __init__(self, max_order: int, streams: int, free_bound: int):
+        self.max_order = max_order
+        self.streams = streams
+        self.free_bound = free_bound
+        self.recent: list = []
+        self.free_run = 0
+        self.last_free_cycle = None
+        self.partial_find: dict[int, int] = {}
+        # FREEs that merged up, with the orders that were exhausted before them
+        self.coalescing: list[tuple[int, set[int]]] = []
+        self.boundaries: dict[int, set[int]] = {}
+
+    def reset(self) -> None:
+        self.recent = []
+        self.free_run = 0
+        self.last_free_cycle = None
+        self.partial_find = {}
+        self.coalescing = []
+
+    def unaligned_boundaries(self, model) -> set[int]:
+        key = id(model)
+        if key not in self.boundaries:
+            align = 1 << (self.max_order - 1)
+            edges = set()
+            for start, end in model.reserved_ranges:
+                edges.update(edge for edge in (start, end) if 0 < edge < model.num_pages and edge % align)
+            self.boundaries = {key: edges}
+        return self.boundaries[key]
+
+    def before(self, model, op: int, order: int, page: int) -> dict:
+        """Model facts that the situations need, taken before the request."""
+        facts: dict = {}
+        if order >= self.max_order:
+            return facts
+        if op in (ALLOC, BATCH):
+            facts["capacity"] = model.capacity(order)
+            facts["free"] = model.free_count(order)
+            facts["orders"] = sum(1 for level in range(order, self.max_order) if model.free_count(level))
+        elif op == FREE:
+            facts["free"] = model.free_count(order)
+            facts["buddy_free"] = model.free_order_of(page ^ (1 << order)) == order if page < model.num_pages else False
+            facts["exhausted"] = {level for level in range(order + 1, self.max_order) if not model.capacity(level)}
+        return facts
+
+    def accept(self, model, ticket, facts: dict) -> None:
+        request = ticket.request
+        op, order, cycle = int(request.op), request.order, ticket.accept_cycle
+        status = int(ticket.expected_status)
+        pages = ticket.expected_pages
+        name = OP_NAMES[op]
+        hit(f"op.{name}")
+        hit(f"status.{name}.{STATUS_NAMES[status]}")
+        if order >= self.max_order:
+            hit("order.above_max")
+        elif status == OK:
+            hit(f"order.{name}.{order}")
+        self.recent = [t for t in self.recent if cycle - t[0].accept_cycle <= WINDOW_CYCLES]
+        previous = self.recent[-1] if self.recent else None
+        adjacent = previous if previous is not None and previous[0].accept_cycle == cycle - 1 else None
+        if previous is not None and previous[0].accept_cycle >= cycle - 2:
+            self.after_batches(ticket)
+
+        if op == FREE:
+            self.free_accepted(model, ticket, facts, adjacent)
+        else:
+            self.free_run = 0
+        if op in (ALLOC, BATCH) and order < self.max_order:
+            self.alloc_accepted(model, ticket, facts, adjacent)
+        self.recent.append((ticket, facts))
+
+    def free_accepted(self, model, ticket, facts: dict, adjacent) -> None:
+        request = ticket.request
+        order, page, cycle = request.order, request.page, ticket.accept_cycle
+        status = int(ticket.expected_status)
+        size = 1 << order
+        if status == OK:
+            self.free_run = self.free_run + 1 if self.last_free_cycle == cycle - 1 else 1
+            self.last_free_cycle = cycle
+            if self.free_run >= 8:
+                hit("review.R2")
+            merged = model.free_order_of(page)
+            if merged is not None and merged > order and facts.get("exhausted"):
+                self.coalescing.append((cycle, {level for level in facts["exhausted"] if level <= merged}))
+        else:
+            self.free_run = 0
+        if status == NOT_ALLOCATED and order < self.max_order and page < model.num_pages and model.is_reserved(page):
+            hit("corner.reserved_free")
+        for other, other_facts in self.recent:
+            other_request = other.request
+            gap = cycle - other.accept_cycle
+            other_status = int(other.expected_status)
+            if other_request.op == BATCH and other_request.count == BATCH_MAX and other_status == OK and gap <= 2 and status == OK:
+                hit("review.R6")
+            if gap != 1:
+                continue
+            if other_request.op == FREE and other_request.page == page:
+                if other_request.order == order and other_status == OK and status == NOT_ALLOCATED:
+                    hit("review.R5")
+                if other_request.order != order and OK in (status, other_status) and {status, other_status} & {WRONG_ORDER, NOT_ALLOCATED}:
+                    hit("review.S6")
+            if other_request.op in (ALLOC, BATCH) and other_status == OK and status == OK:
+                if self.meets_pair(other, page, order):
+                    hit("corner.free_buddy_alloc")
+                if other_request.op == ALLOC and other.expected_pages == [page] and other_request.order == order and other_facts.get("free") == 0:
+                    hit("review.R11")
+
+    def alloc_accepted(self, model, ticket, facts: dict, adjacent) -> None:
+        request = ticket.request
+        op, order, cycle = request.op, request.order, ticket.accept_cycle
+        status = int(ticket.expected_status)
+        pages = ticket.expected_pages
+        size = 1 << order
+        wanted = 1 if op == ALLOC else request.count
+        if op == BATCH and status == OK:
+            hit(f"batch.count.{request.count}")
+            if request.count == BATCH_MAX and order == 0 and len({p // LEAF_WORD for p in pages}) == BATCH_MAX:
+                hit("review.R4")
+            if facts["orders"] >= 3 and request.count > facts["free"]:
+                hit("review.R9")
+        if op == BATCH and status == NO_SPACE and 0 < facts["capacity"] < wanted:
+            hit("batch.partial_find")
+            self.partial_find[order] = cycle
+        if status == OK:
+            started = self.partial_find.get(order)
+            if started is not None and 0 < cycle - started <= 4:
+                hit("corner.batch_fails_after_find")
+            edges = self.unaligned_boundaries(model)
+            if edges and any(p in edges or p + size in edges for p in pages):
+                hit("corner.reserved_unaligned_alloc")
+            self.coalescing = [entry for entry in self.coalescing if cycle - entry[0] <= self.free_bound]
+            if any(order in exhausted for _, exhausted in self.coalescing):
+                hit("corner.exhaustion_mid_coalesce")
+
+        for other, other_facts in self.recent:
+            other_request = other.request
+            gap = cycle - other.accept_cycle
+            other_status = int(other.expected_status)
+            if other_request.op != FREE or other_request.order >= self.max_order:
+                if other_request.op == BATCH and gap <= 2 and self.streams == 1 and op == BATCH and status == OK:
+                    if request.count == BATCH_MAX and other_request.order == order and other_request.count >= BATCH_MAX - 1 and other_status == OK:
+                        hit("review.T3")
+                if other_request.op == BATCH and gap == 1 and op == BATCH and status == NO_SPACE and other_status == OK:
+                    # Capacity at this order before the older batch took its blocks
+                    if other_request.order > order and facts["capacity"] + (other_request.count << (other_request.order - order)) >= wanted:
+                        hit("review.T10")
+                continue
+            free_page, free_order = other_request.page, other_request.order
+            if gap == 1 and other_status == OK and status == OK and self.meets_pair(ticket, free_page, free_order):
+                hit("corner.free_buddy_alloc")
+            if gap == 1 and other_status == NOT_ALLOCATED and status == OK and order > free_order:
+                if any(p <= free_page < p + size for p in pages):
+                    hit("review.R10")
+            if gap <= 2 and other_status == OK and free_order == order:
+                if other_facts.get("free") == 0 and not other_facts.get("buddy_free") and pages[:1] == [free_page] and op == ALLOC:
+                    hit("review.S3")
+                if other_facts.get("free") == 1 and other_facts.get("buddy_free"):
+                    hit("review.T8")
+
+    def after_batches(self, ticket) -> None:
+        blocks = sum(t.request.count for t, _ in self.recent if t.request.op == BATCH and int(t.expected_status) == OK)
+        if blocks >= 4 * BATCH_MAX:
+            hit("review.T2")
+
+    @staticmethod
+    def meets_pair(alloc, page: int, order: int) -> bool:
+        """True when an allocated block overlaps the buddy pair of the block."""
+        pair = 2 << order
+        low = page & ~(pair - 1)
+        size = 1 << alloc.request.order
+        return any(p < low + pair and low < p + size for p in alloc.expected_pages)
+
+    def event(self, tickets, cycle: int) -> int:
+        """Hits for a reset or REINIT applied at the rising edge that ends the
+        cycle, over the tickets in the engine at that edge. Age 0 is an edge
+        right after the acceptance edge. Returns how many were in flight."""
+        count = 0
+        for ticket in tickets:
+            age = cycle - ticket.accept_cycle - 1
+            if 0 <= age <= MAX_AGE:
+                hit(f"in_flight_at_reset.{age}")
+                count += 1
+        return count
+
+
+# Check over builds
+
+
+def read_covers(path: str) -> tuple[dict[str, int], int]:
+    hits: dict[str, int] = {}
+    longest = None
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not fields[1].isdigit() or (fields[0] != LONGEST and fields[0] not in POINTS):
+                raise ValueError(f"{path}:{number}: cannot parse {line!r}")
+            if fields[0] == LONGEST:
+                longest = int(fields[1])
+            else:
+                hits[fields[0]] = int(fields[1])
+    missing = [name for name in POINTS if name not in hits]
+    if longest is None or missing:
+        raise ValueError(f"{path}: no {LONGEST} line or no line for {', '.join(missing[:4])}")
+    return hits, longest
+
+
+def required(longest: int) -> list[str]:
+    ages = {f"in_flight_at_reset.{age}" for age in range(max(0, longest - 1), MAX_AGE + 1)}
+    return [name for name in POINTS if name not in ages]
+
+
+def check(root: str, builds: list[str]) -> int:
+    problems = []
+    total = {name: 0 for name in POINTS}
+    longest = 0
+    for build in builds:
+        path = os.path.join(root, f"sim_{build}", "covers.txt")
+        if not os.path.exists(path):
+            problems.append(f"build {build} has no {path}")
+            continue
+        try:
+            hits, build_longest = read_covers(path)
+        except ValueError as error:
+            problems.append(str(error))
+            continue
+        for name, count in hits.items():
+            total[name] += count
+        longest = max(longest, build_longest)
+    if longest > MAX_AGE + 2:
+        problems.append(f"the longest latency seen, {longest} cycles, is beyond the {MAX_AGE} ages registered")
+
+    needed = set(required(longest))
+    width = max(len(name) for name in POINTS)
+    print(f"cover points over builds {' '.join(builds)}, longest latency {longest} cycles")
+    for name, description in POINTS.items():
+        if name not in needed:
+            state = "not required"
+        elif total[name]:
+            state = "hit"
+        elif name in KNOWN_UNHIT:
+            state = "known: " + KNOWN_UNHIT[name]
+        else:
+            state = "NEVER HIT"
+            problems.append(f"{name} ({description}) was never hit")
+        print(f"{name.ljust(width)}  {total[name]:>9}  {state}")
+    for name in KNOWN_UNHIT:
+        if total[name]:
+            print(f"LISTED UNHIT POINT NOW HIT: {name}. Remove its row from KNOWN_UNHIT.")
+    for problem in problems:
+        print(f"error: {problem}", file=sys.stderr)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) < 4 or sys.argv[1] != "check":
+        raise SystemExit("usage: tkv_cover.py check BUILD_ROOT BUILD...")
+    sys.exit(check(sys.argv[2], sys.argv[3:]))
