@@ -68,7 +68,7 @@ BUILDS = {
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
         "|test_alternating_alloc_free|test_frees_behind_batch|test_frees_back_to_back_all_streams"
         "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order"
-        "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow",
+        "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow|test_reg_reinit_under_traffic",
     ),
     "small": Build(
         "small",
@@ -104,7 +104,7 @@ BUILDS = {
         tests="test_registers|test_double_free_back_to_back|test_free_meets_alloc_of_buddy|test_frees_back_to_back_all_streams"
         "|test_random_mixed|test_alternating_alloc_free|test_queue_tail_pair_merge|test_full_pool_free_then_alloc"
         "|test_batch_not_starved|test_chained_frees|test_free_wrong_order_pair|test_batch_heavy_throughput"
-        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back",
+        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back|test_refill_under_frees",
     ),
     # Reserved ranges at the edges: empty, on a block boundary, overlapping,
     # one page, the last page, past the pool, and a sum past 2^32

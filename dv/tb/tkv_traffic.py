@@ -140,3 +140,41 @@ async def carve(env: Env, order: int, stream: int = 0, base: Optional[int] = Non
     if env.model.free_blocks(order) != [buddy]:
         env.fail(f"carving order {order} left free blocks {env.model.free_blocks(order)[:4]} instead of only {buddy}")
     return base, buddy
+
+
+LEAF_WORD = 64
+
+
+async def leaf_word_pool(env: Env, limit: int, avoid: tuple[int, int] = (0, 0)) -> list[int]:
+    """On a drained pool, one free order-0 page in every leaf word below the
+    limit whose first top-order block is live, outside the avoided range. The
+    page is the second of its word and its buddy stays live. Returns the pages."""
+    await env.settle()
+    build = env.build
+    top = build.max_order - 1
+    size = 1 << top
+    # Each piece of a word is split off in ascending order, so lowest-first
+    # allocation lays every piece where it is wanted.
+    chunk = min(LEAF_WORD, size)
+    levels = range(1, chunk.bit_length() - 1)
+    tops = {page for page, order in env.model.live.items() if order == top}
+    pages = []
+    for base in range(0, min(limit, build.num_pages), LEAF_WORD):
+        block = base & ~(size - 1)
+        if avoid[0] <= block < avoid[1] or block not in tops:
+            continue
+        if size <= LEAF_WORD or block == base:
+            env.send(Request(Op.FREE, order=top, page=block), 0)
+        env.send(Request(Op.BATCH, order=0, count=2), 0)
+        for level in levels:
+            env.send(Request(Op.ALLOC, order=level), 0)
+        pages.append(base + 1)
+        if len(pages) % 16 == 0:
+            await env.settle()
+    await env.settle()
+    for index, page in enumerate(pages):
+        env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
+    await env.settle()
+    if env.model.free_blocks(0) != pages or env.model.capacity(1):
+        env.fail(f"the leaf-word layout left free blocks {env.model.free_blocks(0)[:4]} and capacity {env.model.capacity(1)} at order 1")
+    return pages

@@ -17,7 +17,12 @@ from tkv_env import (
     tkv_test,
 )
 from tkv_model import Op, Status
-from tkv_traffic import carve, drain_pool, top_blocks
+from tkv_targets import REFILL_LEAF_WORDS, turn_hold_bound
+from tkv_traffic import carve, drain_pool, leaf_word_pool, top_blocks
+
+# Pages given one free page per leaf word, which on the full pool would take
+# far too long to set up
+LEAF_WORD_POOL_LIMIT = 1 << 14
 
 
 @tkv_test()
@@ -278,5 +283,31 @@ async def test_batch_scattered(dut):
         await scattered_batches(env, pages)
     else:
         dut._log.info("one block per summary word needs %d pages, so that layout is not run on this build", wanted * summary)
+    await env.restart()
+
+    # One free page in every leaf word, taken by full batches back to back
+    await drain_pool(env)
+    pages = await leaf_word_pool(env, LEAF_WORD_POOL_LIMIT)
+    batches = len(pages) // BATCH_MAX
+    if batches < 2:
+        env.fail(f"only {len(pages)} leaf words could be given a free page")
+    tickets = [env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), index % env.streams) for index in range(batches)]
+    await env.settle()
+    taken = []
+    for ticket in sorted(tickets, key=lambda t: t.sequence):
+        env.expect(ticket, Status.OK)
+        taken.extend(ticket.pages)
+    if taken != pages[: batches * BATCH_MAX]:
+        env.fail(f"batches over one free page per leaf word returned {taken[:4]}, expected {pages[:4]}")
+    bound = turn_hold_bound(env.streams, build.max_order, [REFILL_LEAF_WORDS], table=True)
+    env.measure_turn_holds(tickets, bound, "full batches over one free page per leaf word")
+    dut._log.info(
+        "%d batches over %d leaf words below page %d: port hold %s, latency %s cycles",
+        batches,
+        len(pages),
+        min(LEAF_WORD_POOL_LIMIT, build.num_pages),
+        [t.port_hold for t in tickets],
+        [t.latency for t in tickets],
+    )
     await env.restart()
     await env.finish()

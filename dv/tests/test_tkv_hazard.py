@@ -4,11 +4,12 @@ from __future__ import annotations
 
 import random
 
+import tkv_cover
 from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_helpers import make_live, make_region, usable_region
 from tkv_model import Op, Status
-from tkv_targets import ALLOC_BOUND, DELAY_BOUND
-from tkv_traffic import drain_pool
+from tkv_targets import ALLOC_BOUND, DELAY_BOUND, REFILL_LEAF_WORDS, turn_hold_bound
+from tkv_traffic import drain_pool, leaf_word_pool
 
 
 def lane(env: Env, index: int) -> int:
@@ -79,6 +80,8 @@ async def test_queue_tail_pair_merge(dut):
         if tail not in env.model.free_blocks(1) or tail + 1 in env.model.free_blocks(0):
             env.fail(f"the model did not merge {tail} and {tail + 1} into one order-1 block")
         dut._log.info("%s: frees accepted at %d and %d", name, one.accept_cycle, two.accept_cycle)
+        if abs(one.accept_cycle - two.accept_cycle) <= 1:
+            tkv_cover.hit("review.S1")
         await env.check_free_counts()
 
         # Every block handed out once, checked against the model
@@ -116,6 +119,8 @@ async def test_free_meets_bitmap_head(dut):
         expected = queue + [base + 40 if free.sequence < last.sequence else base + 41]
         if pages != expected:
             env.fail(f"allocations around the free of {base + 40} returned {pages}, expected {expected}")
+        if abs(batch.accept_cycle - free.accept_cycle) <= 2:
+            tkv_cover.hit("review.S2")
         await env.check_free_counts()
         await drain_pool(env)
 
@@ -232,9 +237,12 @@ async def test_batch_not_starved(dut):
         return Request(Op.BATCH, order=0, count=BATCH_MAX if stream == wide else 8, gap=0)
 
     env.listeners.append(on_response)
+    start = len(env.scoreboard.history)
     for driver in env.drivers:
         driver.source = source
     await env.settle()
+    bound = turn_hold_bound(env.streams, build.max_order, [REFILL_LEAF_WORDS], table=True)
+    env.measure_turn_holds(env.scoreboard.history[start:], bound, "batches of 8 and 16 over one free page per leaf word")
     # Frees of blocks returned after the source stopped
     while any(owed):
         for stream in range(env.streams):
@@ -248,6 +256,8 @@ async def test_batch_not_starved(dut):
     dut._log.info("stream %d: %d batches of 16 accepted, %d of them OK", wide, len(wide_batches), granted)
     if env.streams > 1 and not granted:
         env.fail(f"stream {wide} never got a batch of 16")
+    if env.streams > 1:
+        tkv_cover.hit("review.S4")
     await env.check_free_counts()
     await env.restart()
     await env.finish()
@@ -280,12 +290,14 @@ async def test_chained_frees(dut):
             await make_live(env, page, level)
         rng.shuffle(shape)
         env.set_gaps(0, 0)
-        for index, (page, level) in enumerate(shape):
-            env.send(Request(Op.FREE, order=level, page=page), lane(env, index))
+        frees = [env.send(Request(Op.FREE, order=level, page=page), lane(env, index)) for index, (page, level) in enumerate(shape)]
         await env.settle()
         for top_page in range(base, base + span, 1 << top):
             if top_page not in env.model.free_blocks(top):
                 env.fail(f"the region did not merge back to the top-order block at {top_page}")
+        cycles = sorted(t.accept_cycle for t in frees)
+        if env.streams > 1 and len(frees) >= 16 and cycles[-1] - cycles[0] < 2 * len(frees):
+            tkv_cover.hit("review.S5")
         await env.check_free_counts()
         await drain_pool(env)
     await env.restart()
@@ -337,5 +349,85 @@ async def test_free_wrong_order_pair(dut):
         await env.check_free_counts()
         await env.free_all()
         await drain_pool(env)
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_refill_under_frees(dut):
+    """Allocations at order 0 that need a refill from one free page per leaf
+    word, while the other streams free order-0 blocks with live buddies in
+    every cycle, so that every free probes the order-0 map."""
+    env = await Env.create(dut, seed=67, budget=600_000, name="refill under frees")
+    build = env.build
+    if env.streams < 2:
+        dut._log.warning("test_refill_under_frees not run: frees on other streams need two streams or more")
+        await env.finish()
+        return
+    await drain_pool(env)
+
+    # Order-0 blocks to free, in the highest unreserved 1024 pages
+    span = 1024
+    base = next(
+        (b for b in range(build.num_pages - span, -1, -span) if not any(env.model.is_reserved(p) for p in range(b, b + span))),
+        None,
+    )
+    if base is None:
+        env.fail(f"no unreserved run of {span} pages")
+    await make_region(env, base, span, 0)
+    spare = [base + 2 * i + 1 for i in range(span // 2)]
+    scattered = await leaf_word_pool(env, base, avoid=(base, base + span))
+    if len(scattered) < 3 * BATCH_MAX:
+        env.fail(f"only {len(scattered)} leaf words below page {base} could be given a free page")
+
+    variants = (
+        ("batch behind a batch", [Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0)]),
+        ("alloc behind a batch", [Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), Request(Op.ALLOC, order=0, gap=0)]),
+    )
+    for name, requests in variants:
+        # Frees on every other stream, back to back, until the allocations are in
+        state = {"stop": False}
+
+        def source(stream: int, state=state):
+            if state["stop"] or not spare:
+                env.drivers[stream].source = None
+                return None
+            return Request(Op.FREE, order=0, page=spare.pop(0), gap=0)
+
+        for stream in range(1, env.streams):
+            env.drivers[stream].source = source
+        await env.cycles(8)
+        tickets = [env.send(request, 0) for request in requests]
+        while tickets[-1].accept_cycle is None:
+            await env.cycles(1)
+        state["stop"] = True
+        await env.settle()
+
+        held = tickets[-1]
+        # Frees presented on the other streams while the allocation waited
+        frees = [
+            t
+            for t in env.scoreboard.history
+            if t.request.op == Op.FREE and t.stream != 0 and t.present_cycle < held.accept_cycle and t.accept_cycle >= held.present_cycle
+        ]
+        for ticket in tickets:
+            env.expect(ticket, Status.OK)
+        for ticket in frees:
+            env.expect(ticket, Status.OK)
+        bound = turn_hold_bound(env.streams, build.max_order, [REFILL_LEAF_WORDS], table=True)
+        env.measure_turn_holds(tickets, bound, name)
+        dut._log.info(
+            "%s: %s held %d cycles at the port while %d frees were presented, answered %d cycles after acceptance",
+            name,
+            held.request.describe(),
+            held.port_hold,
+            len(frees),
+            held.latency,
+        )
+        if not spare:
+            env.fail("the frees ran out before the allocation was accepted, so the hold under frees was not bounded by the test")
+        if held.port_hold and len(frees) >= 3:
+            tkv_cover.hit("review.T9")
+        await env.check_free_counts()
     await env.restart()
     await env.finish()

@@ -10,6 +10,7 @@ from typing import Callable, Optional
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import tkv_cover
 from tkv_apb import RegisterPort, Transfer
 from tkv_env import BATCH_MAX, Env, Request, TestbenchError, Ticket
 from tkv_model import BuddyModel, Op, Status
@@ -224,6 +225,7 @@ class Bench:
             raise TestbenchError("the REINIT write was not modelled as one")
         write_cycle = transfer.cycle
         self.reinit_cycle = write_cycle
+        env.note_reinit(write_cycle)
         env.dut._log.info("CTRL.REINIT written in cycle %d", write_cycle)
         env.scoreboard.model = self.regs.pool_model()
 
@@ -682,6 +684,8 @@ async def threshold_grid(bench: Bench, what: str) -> int:
                 env.fail(f"AVAIL_{m} reads {avail}, the model has {capacity}{what}")
             if status != (reporting << m):
                 env.fail(f"WMARK_STATUS reads 0x{status:x} with WMARK_{m} {value} and AVAIL_{m} {capacity}, expected 0x{reporting << m:x}{what}")
+            if value > 16 and capacity >= value and not status:
+                tkv_cover.hit("review.R7")
 
             # A level that is still low sets LOW_WATER again in the cycle of the clearing write
             await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
@@ -1483,4 +1487,38 @@ async def test_reg_reinit(dut):
     await bench.check_all(" after reset")
     await env.check_free_counts()
     dut._log.info("rebuild lengths %s cycles", bench.reinit_durations)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reg_reinit_under_traffic(dut):
+    """One rebuild written while every stream presents back to back, kept
+    short for the full pool."""
+    bench = await Bench.create(dut, seed=313, budget=30_000, name="reinitialization under traffic")
+    env = bench.env
+    build = env.build
+    env.set_gaps(0, 0)
+    env.set_backpressure([1.0] * env.streams)
+    traffic = RandomTraffic(env, 40 + 30 * env.streams, seed=3131 + SEED_OFFSET, error_rate=0.0)
+    traffic.start()
+    await env.cycles(40)
+    await bench.reinit()
+    write_cycle, _ = bench.last_reinit
+    await env.cycles(60)
+    traffic.stop()
+    await env.settle()
+
+    in_flight = [t for t in env.scoreboard.history if t.accept_cycle < write_cycle < t.response_cycle]
+    after = [t for t in env.scoreboard.history if t.accept_cycle > write_cycle]
+    dut._log.info(
+        "REINIT written at cycle %d with %d requests in flight, %d accepted after the rebuild",
+        write_cycle,
+        len(in_flight),
+        len(after),
+    )
+    if not in_flight:
+        env.fail("no request was in flight when CTRL.REINIT was written")
+    if not after:
+        env.fail("no request was accepted after the rebuild")
+    await env.free_all()
     await env.finish()

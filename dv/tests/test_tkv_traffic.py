@@ -2,9 +2,9 @@
 
 from __future__ import annotations
 
-from tkv_env import Env, Request, tkv_test
-from tkv_model import Op
-from tkv_targets import CYCLES_PER_REQUEST_BOUND
+from tkv_env import BATCH_MAX, Env, Request, tkv_test
+from tkv_model import Op, Status
+from tkv_targets import CYCLES_PER_REQUEST_BOUND, free_bound
 from tkv_traffic import RandomTraffic
 
 BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
@@ -101,4 +101,29 @@ async def test_response_slots(dut):
     env.set_backpressure([1.0] * env.streams)
     await env.settle()
     await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_reset_at_every_age(dut):
+    """A free that merges back to its initial block, an allocation and a full
+    batch back to back, with a reset at every cycle after the free's
+    acceptance up to its latency bound."""
+    env = await Env.create(dut, seed=44, budget=20_000, name="reset at every age")
+    build = env.build
+    for age in range(free_bound(build.max_order)):
+        block = await env.do(Request(Op.ALLOC, order=0))
+        env.expect(block, Status.OK)
+        free = env.send(Request(Op.FREE, order=0, page=block.pages[0], gap=0), 0)
+        env.send(Request(Op.ALLOC, order=0, gap=0), 1 % env.streams)
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 2 % env.streams)
+        while free.accept_cycle is None:
+            await env.cycles(1)
+        await env.cycles(age)
+        in_flight = env.scoreboard.outstanding()
+        await env.reset(cycles=2)
+        dut._log.info("reset %d cycles after the free's acceptance edge with %d responses outstanding", age, in_flight)
+        if not env.model.is_initial():
+            env.fail("the model was not rebuilt by the reset")
+        await env.check_free_counts()
     await env.finish()
