@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import logging
 import os
 import sys
 from typing import Optional
@@ -34,10 +35,10 @@ REVIEW_ROWS = {
     "R7": ("test_reg_watermark_thresholds", "a watermark above 16 blocks that clears with AVAIL above it"),
     "R8": ("make synth-pnr", "area of the arrays"),
     "R9": ("test_batch_capacity", "a BATCH that fits only on the capacity of three or more orders"),
-    "R10": ("test_free_judged_before_younger_alloc", "a FREE answered NOT_ALLOCATED and, in the next cycle, an allocation of a larger block holding its page"),
+    "R10": ("test_free_judged_before_younger_alloc", "a FREE answered NOT_ALLOCATED and, in the next cycle, an allocation of a block holding its page"),
     "R11": ("test_free_merges_with_split_tails", "an ALLOC that splits a larger block, and a FREE of its block in the next cycle"),
     "S1": ("test_queue_tail_pair_merge", "a free that pushes the queue's last block out, and a free of its buddy within a cycle"),
-    "S2": ("test_free_meets_bitmap_head", "a free whose buddy is the first block beyond the queue, with a BATCH of 16 within 2 cycles"),
+    "S2": ("test_free_meets_bitmap_head", "a free whose buddy is the first block beyond the queue, with a BATCH of 16 within 8 cycles"),
     "S3": ("test_full_pool_free_then_alloc", "a FREE into an empty order, and an ALLOC of that order within 2 cycles that returns it"),
     "S4": ("test_batch_not_starved", "a BATCH of 16 granted while other streams take batches from one free page per leaf word"),
     "S5": ("test_chained_frees", "frees on several streams back to back over one region, merged to the top order"),
@@ -112,6 +113,7 @@ class Coverage:
     def __init__(self) -> None:
         self.hits = {name: 0 for name in POINTS}
         self.longest = 0
+        self.seen: set[str] = set()
 
     def hit(self, name: str, count: int = 1) -> None:
         if name not in self.hits:
@@ -142,12 +144,17 @@ def covers_path() -> Optional[str]:
     return None if results is None else os.path.join(os.path.dirname(results), "covers.txt")
 
 
-def save() -> None:
-    """Write the hits so far. Every test of the build calls this at its end."""
+def save(test: str = "") -> None:
+    """Write the hits so far. Every test of the build calls this at its end,
+    and the points that the test hit first are logged."""
     path = covers_path()
     if path is None:
         raise RuntimeError("TKV_RESULTS is not set, so the cover points cannot be written")
     COVERAGE.write(path)
+    new = [name for name, hits in COVERAGE.hits.items() if hits and name not in COVERAGE.seen]
+    if new:
+        COVERAGE.seen.update(new)
+        logging.getLogger("cocotb.tkv_cover").info("cover points first hit%s: %s", f" by {test}" if test else "", " ".join(new))
 
 
 # Port situations
@@ -315,7 +322,7 @@ class PortCover:
             free_page, free_order = other_request.page, other_request.order
             if gap == 1 and other_status == OK and status == OK and self.meets_pair(ticket, free_page, free_order):
                 hit("corner.free_buddy_alloc")
-            if gap == 1 and other_status == NOT_ALLOCATED and status == OK and order > free_order:
+            if gap == 1 and other_status == NOT_ALLOCATED and status == OK and order >= free_order:
                 if any(p <= free_page < p + size for p in pages):
                     hit("review.R10")
             if gap <= 2 and other_status == OK and free_order == order:

@@ -100,7 +100,7 @@ def tkv_test(**options):
                 dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
                 return
             finally:
-                tkv_cover.save()
+                tkv_cover.save(test)
             # A row for every test or build is judged over the whole run by make -C dv targets
             if listed is not None and ANY in (listed.test, listed.build):
                 record(Outcome(test, "responses", 0, 0, "pass"))
@@ -461,6 +461,7 @@ class Env:
         self.reset_in_flight: list[tuple[int, list[Ticket]]] = []
         self.reset_presenting = False
         self.reinits: list[int] = []
+        self.last_accept: list[int] = [-1] * self.streams
         # First cycle each stream presented its waiting ALLOC or BATCH, and
         # how many ALLOC or BATCH requests of other streams went ahead since
         self.waiting_since: list[Optional[int]] = [None] * self.streams
@@ -514,7 +515,10 @@ class Env:
             self.reset_seen = 0
             self.dut.i_rst_n.value = 0
             self.reset_in_flight = [(s, list(queue)) for s, queue in enumerate(self.scoreboard.expected) if self.monitors[s].held is None]
-            self.reset_presenting = all(driver.current is not None for driver in self.drivers)
+            # A stream accepted in the last cycle presents its next request one cycle later
+            self.reset_presenting = all(
+                driver.current is not None or self.cycle - self.last_accept[s] <= 2 for s, driver in enumerate(self.drivers)
+            )
             for driver in self.drivers:
                 driver.clear()
             for monitor in self.monitors:
@@ -688,6 +692,7 @@ class Env:
                         waiting = presented[other]
                         if other != s and waiting is not None and waiting.request.op in ALLOCATING and held_back >> other & 1:
                             tkv_cover.hit("review.T11")
+                self.last_accept[s] = self.cycle
                 self._note_fairness(s, presented[s])
                 self.scoreboard.on_accept(self.cycle, presented[s])
                 self.drivers[s].accepted()
@@ -1023,6 +1028,6 @@ class Env:
         self.raise_error()
         self._cover_reinits()
         self._cover_contention()
-        tkv_cover.save()
+        tkv_cover.save(self.name)
         self.measure_latencies()
         self.check_figures()

@@ -25,7 +25,7 @@ def fairness_bound(num_streams: int) -> int:
 # figure that the interface gives for 2^20 pages and the largest one for that
 # layout in the refill table of the architecture
 REFILL_LEAF_WORDS = 21
-MARK_DRAIN = 176
+MARK_DRAIN = 144
 
 
 def turn_hold_bound(num_streams: int, max_order: int, refills: list[int], table: bool) -> int:

@@ -4,8 +4,9 @@ from __future__ import annotations
 
 from tkv_env import BATCH_MAX, Env, Request, tkv_test
 from tkv_model import Op, Status
+from tkv_helpers import make_region, usable_region
 from tkv_targets import CYCLES_PER_REQUEST_BOUND, free_bound
-from tkv_traffic import RandomTraffic
+from tkv_traffic import RandomTraffic, drain_pool
 
 BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
 
@@ -106,10 +107,11 @@ async def test_response_slots(dut):
 
 @tkv_test()
 async def test_reset_at_every_age(dut):
-    """A free that merges back to its initial block, an allocation and a full
-    batch back to back, with a reset at every cycle after the free's
-    acceptance up to its latency bound."""
-    env = await Env.create(dut, seed=44, budget=20_000, name="reset at every age")
+    """A free that merges back to its initial block, an allocation and two full
+    batches back to back, with a reset at every cycle after the free's
+    acceptance up to its latency bound. Then resets in a burst of merging
+    frees on every stream, whose latencies run longer."""
+    env = await Env.create(dut, seed=44, budget=40_000, name="reset at every age")
     build = env.build
     for age in range(free_bound(build.max_order)):
         block = await env.do(Request(Op.ALLOC, order=0))
@@ -117,12 +119,32 @@ async def test_reset_at_every_age(dut):
         free = env.send(Request(Op.FREE, order=0, page=block.pages[0], gap=0), 0)
         env.send(Request(Op.ALLOC, order=0, gap=0), 1 % env.streams)
         env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 2 % env.streams)
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 3 % env.streams)
         while free.accept_cycle is None:
             await env.cycles(1)
         await env.cycles(age)
         in_flight = env.scoreboard.outstanding()
         await env.reset(cycles=2)
         dut._log.info("reset %d cycles after the free's acceptance edge with %d responses outstanding", age, in_flight)
+        if not env.model.is_initial():
+            env.fail("the model was not rebuilt by the reset")
+        await env.check_free_counts()
+
+    span = max(256, 1 << (build.max_order - 1))
+    for cut in (16, 48, 96):
+        await drain_pool(env)
+        base = usable_region(env, span)
+        await make_region(env, base, span, 0)
+        env.set_gaps(0, 0)
+        frees = [env.send(Request(Op.FREE, order=0, page=page), index % env.streams) for index, page in enumerate(range(base, base + span))]
+        while frees[0].accept_cycle is None:
+            await env.cycles(1)
+        await env.cycles(cut)
+        in_flight = env.scoreboard.outstanding()
+        await env.reset(cycles=2)
+        dut._log.info("reset %d cycles into a burst of %d frees with %d responses outstanding", cut, span, in_flight)
+        if not in_flight:
+            env.fail("no free was in flight at the reset")
         if not env.model.is_initial():
             env.fail("the model was not rebuilt by the reset")
         await env.check_free_counts()
