@@ -104,7 +104,8 @@ BUILDS = {
         tests="test_registers|test_double_free_back_to_back|test_free_meets_alloc_of_buddy|test_frees_back_to_back_all_streams"
         "|test_random_mixed|test_alternating_alloc_free|test_queue_tail_pair_merge|test_full_pool_free_then_alloc"
         "|test_batch_not_starved|test_chained_frees|test_free_wrong_order_pair|test_batch_heavy_throughput"
-        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back|test_refill_under_frees",
+        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back|test_refill_under_frees"
+        "|test_response_slots|test_reset_at_every_age",
     ),
     # Reserved ranges at the edges: empty, on a block boundary, overlapping,
     # one page, the last page, past the pool, and a sum past 2^32

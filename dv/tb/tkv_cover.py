@@ -45,17 +45,17 @@ REVIEW_ROWS = {
     "S6": ("test_free_wrong_order_pair", "FREEs of one page at two orders in consecutive cycles, one OK and one refused"),
     "T1": ("order table unit test", "a second FREE of a block right after the FREE that takes it out of the mark buffer"),
     "T2": ("test_batch_heavy_throughput", "batches of 64 blocks or more within 32 cycles, and a request right behind them"),
-    "T3": ("test_batch_heavy_throughput", "on one stream, a BATCH of 16 within 2 cycles of a BATCH of 15 or 16 at its order"),
+    "T3": ("test_batch_scattered", "on one stream, a BATCH of 16 within 2 cycles of a BATCH of 15 or 16 at its order"),
     "T4": ("free map unit test", "a remove or probe in the cycle a walker word loads"),
     "T5": ("free map unit test", "a staging append in the cycle of an update"),
     "T6": ("free map unit test", "a pending bitmap write in flight meets a remove of its block"),
     "T7": ("test_reg_reinit", "a REINIT written with an operation in flight"),
     "T8": ("test_full_pool_free_then_alloc", "a FREE that merges with the only free block of its order, and an ALLOC of that order within 2 cycles"),
     "T9": ("test_refill_under_frees", "an allocation held for a refill while frees on other streams probe its order"),
-    "T10": ("issue unit assertions", "a BATCH refused in the cycle after a BATCH of a higher order that it would have fitted before"),
+    "T10": ("test_batch_heavy_throughput", "a BATCH refused in the cycle after a BATCH of a higher order that it would have fitted before"),
     "T11": ("test_random_mixed", "an allocation accepted while another stream presents one and holds back its own response"),
     "T12": ("bank RAM unit test", "a documentation fault"),
-    "T13": ("test_reg_reset_values", "initialization within 128 cycles plus two per block, with the polling slack"),
+    "T13": ("test_registers", "initialization within 128 cycles plus two per block, with the polling slack"),
 }
 
 
@@ -99,7 +99,6 @@ KNOWN_UNHIT = {
     "review.T4": "the walker load cycle cannot be placed from the ports, the free map unit tests make it",
     "review.T5": "the staging append cannot be placed from the ports, the free map unit tests make it",
     "review.T6": "the pending bitmap write cannot be placed from the ports, the free map unit test makes it",
-    "review.T10": "the directed case was run once outside the suite and no top-level test repeats it",
     "review.T12": "a documentation fault with no simulation situation",
 }
 for _name in KNOWN_UNHIT:

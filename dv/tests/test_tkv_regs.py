@@ -258,6 +258,8 @@ class Bench:
             if not busy:
                 break
             last_busy = status.cycle
+            # Requests held at the port through a long rebuild are not hung, and the budget check above bounds the wait
+            env.last_progress = env.cycle
             if status.cycle - write_cycle > env.init_budget():
                 self.fail(f"STATUS.INIT_BUSY still reads 1 {status.cycle - write_cycle} cycles after the REINIT write")
         done_cycle = status.cycle

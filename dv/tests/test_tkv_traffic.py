@@ -5,10 +5,13 @@ from __future__ import annotations
 from tkv_env import BATCH_MAX, Env, Request, tkv_test
 from tkv_model import Op, Status
 from tkv_helpers import make_region, usable_region
-from tkv_targets import CYCLES_PER_REQUEST_BOUND, free_bound
+from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
 from tkv_traffic import RandomTraffic, drain_pool
 
-BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
+BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
+
+# Requests of traffic searched for one with a given age inside
+AGE_SEARCH_REQUESTS = 2000
 
 
 async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
@@ -101,6 +104,17 @@ async def test_response_slots(dut):
 
     env.set_backpressure([1.0] * env.streams)
     await env.settle()
+
+    # Every stream blocked at once fills its slots, then all are released
+    env.set_backpressure([0.0] * env.streams)
+    held = [env.send(Request(Op.ALLOC, order=0), s) for s in range(env.streams) for _ in range(build.rsp_slots + 1)]
+    await env.cycles(100)
+    for s in range(env.streams):
+        accepted = sum(t.accept_cycle is not None for t in held if t.stream == s)
+        if accepted != build.rsp_slots:
+            env.fail(f"stream {s} had {accepted} requests accepted with every stream blocked, RSP_SLOTS is {build.rsp_slots}")
+    env.set_backpressure([1.0] * env.streams)
+    await env.settle()
     await env.free_all()
     await env.finish()
 
@@ -110,8 +124,9 @@ async def test_reset_at_every_age(dut):
     """A free that merges back to its initial block, an allocation and two full
     batches back to back, with a reset at every cycle after the free's
     acceptance up to its latency bound. Then resets in a burst of merging
-    frees on every stream, whose latencies run longer."""
-    env = await Env.create(dut, seed=44, budget=40_000, name="reset at every age")
+    frees on every stream, and under batch-heavy traffic once a request has
+    been inside for each longer age."""
+    env = await Env.create(dut, seed=44, budget=120_000, name="reset at every age")
     build = env.build
     for age in range(free_bound(build.max_order)):
         block = await env.do(Request(Op.ALLOC, order=0))
@@ -147,5 +162,25 @@ async def test_reset_at_every_age(dut):
             env.fail("no free was in flight at the reset")
         if not env.model.is_initial():
             env.fail("the model was not rebuilt by the reset")
+        await env.check_free_counts()
+
+    # Under batch-heavy traffic, a reset as soon as some request has been
+    # inside for each longer age in turn. An age that no request reaches
+    # ends the search, because a request at any older age passed it first.
+    for age in range(8, max(ALLOC_BOUND, free_bound(build.max_order)) - 1):
+        traffic = RandomTraffic(env, AGE_SEARCH_REQUESTS, seed=440 + age, error_rate=0.0, batch_rate=0.5)
+        traffic.start()
+        found = None
+        while found is None and env.busy():
+            await env.cycles(1)
+            for s, queue in enumerate(env.scoreboard.expected):
+                if env.monitors[s].held is None and any(env.cycle - t.accept_cycle == age for t in queue):
+                    found = s
+        traffic.stop()
+        if found is None:
+            dut._log.info("no request stayed inside for %d cycles in %d requests, so no longer age was tried", age + 1, AGE_SEARCH_REQUESTS)
+            break
+        await env.reset(cycles=2)
+        dut._log.info("reset with a request of stream %d inside for %d cycles", found, age + 1)
         await env.check_free_counts()
     await env.finish()
