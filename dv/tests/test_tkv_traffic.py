@@ -2,16 +2,18 @@
 
 from __future__ import annotations
 
-from tkv_env import BATCH_MAX, Env, Request, tkv_test
+import tkv_cover
+from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_model import Op, Status
 from tkv_helpers import make_region, usable_region
 from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
-from tkv_traffic import RandomTraffic, drain_pool
+from tkv_traffic import RandomTraffic, drain_pool, leaf_word_pool
 
 BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
 
-# Requests of traffic searched for one with a given age inside
-AGE_SEARCH_REQUESTS = 2000
+# Traffic searched for a request with a given age inside
+AGE_SEARCH_PAGES = 1 << 13
+AGE_SEARCH_ROUNDS = 40
 
 
 async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
@@ -119,13 +121,43 @@ async def test_response_slots(dut):
     await env.finish()
 
 
+def batches_over_leaf_words(env: Env, rounds: int):
+    """Batches of 8 on every stream and of 16 on the last one, each stream
+    freeing the blocks it got back first. Returns the call that stops them."""
+    owed: list[list[int]] = [[] for _ in range(env.streams)]
+    issued = [0] * env.streams
+
+    def on_response(ticket: Ticket) -> None:
+        if ticket.request.op == Op.BATCH and ticket.status == Status.OK:
+            owed[ticket.stream].extend(ticket.pages)
+
+    def source(stream: int):
+        if owed[stream]:
+            return Request(Op.FREE, order=0, page=owed[stream].pop(), gap=0)
+        if issued[stream] >= rounds:
+            env.drivers[stream].source = None
+            return None
+        issued[stream] += 1
+        return Request(Op.BATCH, order=0, count=BATCH_MAX if stream == env.streams - 1 else 8, gap=0)
+
+    def stop() -> None:
+        for driver in env.drivers:
+            driver.source = None
+        env.listeners.remove(on_response)
+
+    env.listeners.append(on_response)
+    for driver in env.drivers:
+        driver.source = source
+    return stop
+
+
 @tkv_test()
 async def test_reset_at_every_age(dut):
     """A free that merges back to its initial block, an allocation and two full
     batches back to back, with a reset at every cycle after the free's
     acceptance up to its latency bound. Then resets in a burst of merging
-    frees on every stream, and under batch-heavy traffic once a request has
-    been inside for each longer age."""
+    frees on every stream, and under batches over scattered blocks once a
+    request has been inside for each longer age."""
     env = await Env.create(dut, seed=44, budget=120_000, name="reset at every age")
     build = env.build
     for age in range(free_bound(build.max_order)):
@@ -164,23 +196,33 @@ async def test_reset_at_every_age(dut):
             env.fail("the model was not rebuilt by the reset")
         await env.check_free_counts()
 
-    # Under batch-heavy traffic, a reset as soon as some request has been
-    # inside for each longer age in turn. An age that no request reaches
-    # ends the search, because a request at any older age passed it first.
-    for age in range(8, max(ALLOC_BOUND, free_bound(build.max_order)) - 1):
-        traffic = RandomTraffic(env, AGE_SEARCH_REQUESTS, seed=440 + age, error_rate=0.0, batch_rate=0.5)
-        traffic.start()
+    # A reset as soon as some request has been inside for each longer age
+    # in turn, under the batches and frees over one free page per leaf word
+    # that give the longest latencies. A request seen inside may answer at
+    # the reset edge itself, so an age is tried up to three times. An age that
+    # no request reaches ends the search, because a request at any older age
+    # passed it first.
+    age, tries = 8, 0
+    while age < max(ALLOC_BOUND, free_bound(build.max_order)) - 1:
+        await drain_pool(env)
+        await leaf_word_pool(env, AGE_SEARCH_PAGES)
+        stop = batches_over_leaf_words(env, AGE_SEARCH_ROUNDS)
         found = None
         while found is None and env.busy():
             await env.cycles(1)
             for s, queue in enumerate(env.scoreboard.expected):
                 if env.monitors[s].held is None and any(env.cycle - t.accept_cycle == age for t in queue):
                     found = s
-        traffic.stop()
+        stop()
         if found is None:
-            dut._log.info("no request stayed inside for %d cycles in %d requests, so no longer age was tried", age + 1, AGE_SEARCH_REQUESTS)
+            dut._log.info("no request stayed inside for %d cycles, so no longer age was tried", age + 1)
             break
+        point = f"in_flight_at_reset.{age}"
+        before = tkv_cover.COVERAGE.hits[point]
         await env.reset(cycles=2)
-        dut._log.info("reset with a request of stream %d inside for %d cycles", found, age + 1)
         await env.check_free_counts()
+        tries += 1
+        if tkv_cover.COVERAGE.hits[point] > before or tries == 3:
+            dut._log.info("reset at age %d after %d tries, %s", age, tries, "hit" if tkv_cover.COVERAGE.hits[point] > before else "not hit")
+            age, tries = age + 1, 0
     await env.finish()
