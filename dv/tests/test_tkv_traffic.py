@@ -14,6 +14,7 @@ BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
 # Traffic searched for a request with a given age inside
 AGE_SEARCH_PAGES = 1 << 13
 AGE_SEARCH_ROUNDS = 40
+AGE_TRIES = 6
 
 
 async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
@@ -199,7 +200,7 @@ async def test_reset_at_every_age(dut):
     # A reset as soon as some request has been inside for each longer age
     # in turn, under the batches and frees over one free page per leaf word
     # that give the longest latencies. A request seen inside may answer at
-    # the reset edge itself, so an age is tried up to three times. An age that
+    # the reset edge itself, so an age is tried a few times. An age that
     # no request reaches ends the search, because a request at any older age
     # passed it first.
     age, tries = 8, 0
@@ -222,7 +223,7 @@ async def test_reset_at_every_age(dut):
         await env.reset(cycles=2)
         await env.check_free_counts()
         tries += 1
-        if tkv_cover.COVERAGE.hits[point] > before or tries == 3:
+        if tkv_cover.COVERAGE.hits[point] > before or tries == AGE_TRIES:
             dut._log.info("reset at age %d after %d tries, %s", age, tries, "hit" if tkv_cover.COVERAGE.hits[point] > before else "not hit")
             age, tries = age + 1, 0
     await env.finish()
