@@ -2,12 +2,19 @@
 
 from __future__ import annotations
 
-from tkv_env import Env, Request, tkv_test
-from tkv_model import Op
-from tkv_targets import CYCLES_PER_REQUEST_BOUND
-from tkv_traffic import RandomTraffic
+import tkv_cover
+from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
+from tkv_model import Op, Status
+from tkv_helpers import make_region, usable_region
+from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
+from tkv_traffic import RandomTraffic, drain_pool, leaf_word_pool
 
-BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 1.0]
+BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
+
+# Traffic searched for a request with a given age inside
+AGE_SEARCH_PAGES = 1 << 13
+AGE_SEARCH_ROUNDS = 40
+AGE_TRIES = 6
 
 
 async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
@@ -100,5 +107,123 @@ async def test_response_slots(dut):
 
     env.set_backpressure([1.0] * env.streams)
     await env.settle()
+
+    # Every stream blocked at once fills its slots, then all are released
+    env.set_backpressure([0.0] * env.streams)
+    held = [env.send(Request(Op.ALLOC, order=0), s) for s in range(env.streams) for _ in range(build.rsp_slots + 1)]
+    await env.cycles(100)
+    for s in range(env.streams):
+        accepted = sum(t.accept_cycle is not None for t in held if t.stream == s)
+        if accepted != build.rsp_slots:
+            env.fail(f"stream {s} had {accepted} requests accepted with every stream blocked, RSP_SLOTS is {build.rsp_slots}")
+    env.set_backpressure([1.0] * env.streams)
+    await env.settle()
     await env.free_all()
+    await env.finish()
+
+
+def batches_over_leaf_words(env: Env, rounds: int):
+    """Batches of 8 on every stream and of 16 on the last one, each stream
+    freeing the blocks it got back first. Returns the call that stops them."""
+    owed: list[list[int]] = [[] for _ in range(env.streams)]
+    issued = [0] * env.streams
+
+    def on_response(ticket: Ticket) -> None:
+        if ticket.request.op == Op.BATCH and ticket.status == Status.OK:
+            owed[ticket.stream].extend(ticket.pages)
+
+    def source(stream: int):
+        if owed[stream]:
+            return Request(Op.FREE, order=0, page=owed[stream].pop(), gap=0)
+        if issued[stream] >= rounds:
+            env.drivers[stream].source = None
+            return None
+        issued[stream] += 1
+        return Request(Op.BATCH, order=0, count=BATCH_MAX if stream == env.streams - 1 else 8, gap=0)
+
+    def stop() -> None:
+        for driver in env.drivers:
+            driver.source = None
+        env.listeners.remove(on_response)
+
+    env.listeners.append(on_response)
+    for driver in env.drivers:
+        driver.source = source
+    return stop
+
+
+@tkv_test()
+async def test_reset_at_every_age(dut):
+    """A free that merges back to its initial block, an allocation and two full
+    batches back to back, with a reset at every cycle after the free's
+    acceptance up to its latency bound. Then resets in a burst of merging
+    frees on every stream, and under batches over scattered blocks once a
+    request has been inside for each longer age."""
+    env = await Env.create(dut, seed=44, budget=120_000, name="reset at every age")
+    build = env.build
+    for age in range(free_bound(build.max_order)):
+        block = await env.do(Request(Op.ALLOC, order=0))
+        env.expect(block, Status.OK)
+        free = env.send(Request(Op.FREE, order=0, page=block.pages[0], gap=0), 0)
+        env.send(Request(Op.ALLOC, order=0, gap=0), 1 % env.streams)
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 2 % env.streams)
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 3 % env.streams)
+        while free.accept_cycle is None:
+            await env.cycles(1)
+        await env.cycles(age)
+        in_flight = env.scoreboard.outstanding()
+        await env.reset(cycles=2)
+        dut._log.info("reset %d cycles after the free's acceptance edge with %d responses outstanding", age, in_flight)
+        if not env.model.is_initial():
+            env.fail("the model was not rebuilt by the reset")
+        await env.check_free_counts()
+
+    span = max(256, 1 << (build.max_order - 1))
+    for cut in (16, 48, 96):
+        await drain_pool(env)
+        base = usable_region(env, span)
+        await make_region(env, base, span, 0)
+        env.set_gaps(0, 0)
+        frees = [env.send(Request(Op.FREE, order=0, page=page), index % env.streams) for index, page in enumerate(range(base, base + span))]
+        while frees[0].accept_cycle is None:
+            await env.cycles(1)
+        await env.cycles(cut)
+        in_flight = env.scoreboard.outstanding()
+        await env.reset(cycles=2)
+        dut._log.info("reset %d cycles into a burst of %d frees with %d responses outstanding", cut, span, in_flight)
+        if not in_flight:
+            env.fail("no free was in flight at the reset")
+        if not env.model.is_initial():
+            env.fail("the model was not rebuilt by the reset")
+        await env.check_free_counts()
+
+    # A reset as soon as some request has been inside for each longer age
+    # in turn, under the batches and frees over one free page per leaf word
+    # that give the longest latencies. A request seen inside may answer at
+    # the reset edge itself, so an age is tried a few times. An age that
+    # no request reaches ends the search, because a request at any older age
+    # passed it first.
+    age, tries = 8, 0
+    while age < max(ALLOC_BOUND, free_bound(build.max_order)) - 1:
+        await drain_pool(env)
+        await leaf_word_pool(env, AGE_SEARCH_PAGES)
+        stop = batches_over_leaf_words(env, AGE_SEARCH_ROUNDS)
+        found = None
+        while found is None and env.busy():
+            await env.cycles(1)
+            for s, queue in enumerate(env.scoreboard.expected):
+                if env.monitors[s].held is None and any(env.cycle - t.accept_cycle == age for t in queue):
+                    found = s
+        stop()
+        if found is None:
+            dut._log.info("no request stayed inside for %d cycles, so no longer age was tried", age + 1)
+            break
+        point = f"in_flight_at_reset.{age}"
+        before = tkv_cover.COVERAGE.hits[point]
+        await env.reset(cycles=2)
+        await env.check_free_counts()
+        tries += 1
+        if tkv_cover.COVERAGE.hits[point] > before or tries == AGE_TRIES:
+            dut._log.info("reset at age %d after %d tries, %s", age, tries, "hit" if tkv_cover.COVERAGE.hits[point] > before else "not hit")
+            age, tries = age + 1, 0
     await env.finish()
