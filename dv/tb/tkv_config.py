@@ -9,6 +9,11 @@ from dataclasses import dataclass, field
 RSV_FIELD_W = 32
 
 
+def default_rsp_slots(num_streams: int) -> int:
+    """Default RSP_SLOTS of the interface, max(2, ceil(6 / NUM_STREAMS))."""
+    return max(2, -(-6 // num_streams))
+
+
 @dataclass(frozen=True)
 class Build:
     name: str
@@ -16,7 +21,8 @@ class Build:
     max_order: int
     num_streams: int
     tag_w: int = 8
-    rsp_slots: int = 2
+    # 0 takes the default, which follows NUM_STREAMS
+    rsp_slots: int = 0
     num_rsv: int = 4
     reserved: tuple[tuple[int, int], ...] = ()
     random_init: bool = False
@@ -28,6 +34,10 @@ class Build:
     verilator_flags: tuple[str, ...] = field(default=())
     # Sweep builds run outside CI
     sweep: bool = False
+
+    def __post_init__(self) -> None:
+        if not self.rsp_slots:
+            object.__setattr__(self, "rsp_slots", default_rsp_slots(self.num_streams))
 
     def packed(self, index: int) -> str:
         ranges = list(self.reserved) + [(0, 0)] * (self.num_rsv - len(self.reserved))

@@ -15,7 +15,7 @@ from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge
 
 import tkv_cover
 from overlap import format_overlap, overlap_shares, overlap_times
-from tkv_config import Build, current
+from tkv_config import Build, current, default_rsp_slots
 from tkv_cover import PortCover
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import (
@@ -23,7 +23,6 @@ from tkv_targets import (
     ANY,
     FIGURES,
     THROUGHPUT_FIGURES,
-    THROUGHPUT_SLOTS,
     Outcome,
     fairness_bound,
     format_value,
@@ -917,14 +916,15 @@ class Env:
         """Keep the worst value of a figure for the check at the end of the test."""
         if figure not in FIGURES:
             raise ValueError(f"unknown figure {figure!r}")
-        # The throughput bound is stated for two response slots, and with
-        # other slot counts latency limits one stream instead
-        if figure in THROUGHPUT_FIGURES and self.build.rsp_slots != THROUGHPUT_SLOTS:
+        # The throughput bound holds for the default response slots, and with
+        # fewer slots latency limits a stream instead
+        slots = default_rsp_slots(self.build.num_streams)
+        if figure in THROUGHPUT_FIGURES and self.build.rsp_slots != slots:
             self.dut._log.info(
-                "%s %s not judged: the bound is stated for RSP_SLOTS %d, this build has %d",
+                "%s %s not judged: the bound is stated for the default RSP_SLOTS %d, this build has %d",
                 figure,
                 format_value(value),
-                THROUGHPUT_SLOTS,
+                slots,
                 self.build.rsp_slots,
             )
             return

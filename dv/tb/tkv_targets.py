@@ -9,7 +9,6 @@ from typing import Optional
 ALLOC_BOUND = 20
 DELAY_BOUND = 4
 CYCLES_PER_REQUEST_BOUND = 2.0
-THROUGHPUT_SLOTS = 2
 THROUGHPUT_FIGURES = ("cycles per request", "accepted per cycle")
 
 
@@ -70,14 +69,9 @@ class KnownMiss:
 # rule of the specification anywhere in the test.
 ANY = "*"
 
-ONE_STREAM = "one stream with two response slots is bound by its slots, and one request per two cycles needs RSP_SLOTS 3"
-
 KNOWN_MISSES = list(
     KnownMiss(*row)
     for row in (
-        ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.64 cycles per request)"),
-        ("test_alternating_alloc_free", "small", "accepted per cycle", ONE_STREAM + " (0.335)"),
-        ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.84 cycles per request)"),
         (
             "test_lone_stream_back_to_back",
             ANY,
