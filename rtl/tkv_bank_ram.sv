@@ -1,14 +1,18 @@
-// RAM of 64-bit words with a one-cycle read of the newest contents
+// RAM of 64-bit words with a read of the newest contents
 //
 // Arrays of up to FLOP_MAX_BITS are flops and are written directly. Larger
 // arrays sit on 1R1W fakeregfile macros, which take the read and the write of
-// every cycle, so only a write to the word being read needs a bypass. A second
-// write port is only available on flops.
+// every cycle, so only a write to the word being read needs a bypass. With
+// LEAD 2 a read is presented two cycles ahead of the cycle it stands for and
+// returns the word as it is after the writes of that cycle. An array of more
+// than 16 macros is a grouped grid, which needs the lead and forwards its
+// own late writes. A second write port is only available on flops.
 module tkv_bank_ram
   import tkv_pkg::*;
 #(
     parameter  int unsigned DEPTH    = 64,
     parameter  int unsigned WR_PORTS = 1,
+    parameter  int unsigned LEAD     = 0,
     localparam int unsigned ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                             i_clk,
@@ -29,15 +33,55 @@ module tkv_bank_ram
   // more.
   localparam int unsigned FLOP_MAX_BITS = 512;
   localparam bit FLOPS = (DEPTH * TKV_WORD_W <= FLOP_MAX_BITS);
+  localparam int unsigned GROUP_WORDS = 16 * 128;
+  localparam bit GROUPED = (DEPTH > GROUP_WORDS);
+
+  // Read lead
+  // The flop and register file mappings delay the read by LEAD cycles and
+  // then read as with no lead, so their bypass covers the nominal cycle. A
+  // read still in flight at a clear is dropped before it reaches the array.
+  logic              rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  logic              array_clearing;
+
+  if (LEAD == 0 || GROUPED || (FLOPS && DEPTH == 1)) begin : g_no_lead
+    assign rd_en   = i_rd_en;
+    assign rd_addr = i_rd_addr;
+  end else begin : g_lead
+    logic [LEAD-1:0]             lead_en_r;
+    logic [LEAD-1:0][ADDR_W-1:0] lead_addr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lead_en_r <= '0;
+      end else begin
+        lead_en_r[0] <= i_rd_en;
+        for (int k = 1; k < LEAD; k++) begin
+          lead_en_r[k] <= lead_en_r[k-1];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      lead_addr_r[0] <= i_rd_addr;
+      for (int k = 1; k < LEAD; k++) begin
+        lead_addr_r[k] <= lead_addr_r[k-1];
+      end
+    end
+
+    assign rd_en   = lead_en_r[LEAD-1] && !i_clear && !array_clearing;
+    assign rd_addr = lead_addr_r[LEAD-1];
+  end
 
   if (FLOPS && (DEPTH == 1)) begin : g_word
     word_t word_r;
     logic  unused_addr;
 
-    assign unused_addr = ^{i_rd_en, i_rd_addr, i_wr_addr};
+    assign unused_addr = ^{rd_en, rd_addr, i_wr_addr};
 
     // The write of the read cycle lands at the same edge as the read, so the
-    // register itself is the read result in the next cycle.
+    // register itself is the read result in the next cycle. With a lead the
+    // register after the nominal cycle's writes is the same register.
     always_ff @(posedge i_clk) begin
       if (i_clear) begin
         word_r <= '0;
@@ -50,9 +94,8 @@ module tkv_bank_ram
       end
     end
 
-    assign o_rd_data = word_r;
-    assign o_busy    = 1'b0;
-    assign o_empty   = 1'b1;
+    assign o_rd_data      = word_r;
+    assign array_clearing = 1'b0;
 
   end else if (FLOPS) begin : g_flops
     word_t              mem_r     [DEPTH];
@@ -70,17 +113,15 @@ module tkv_bank_ram
           end
         end
       end
-      if (i_rd_en) begin
-        rd_addr_r <= i_rd_addr;
+      if (rd_en) begin
+        rd_addr_r <= rd_addr;
       end
     end
 
-    assign o_rd_data = mem_r[rd_addr_r];
-    assign o_busy    = 1'b0;
-    assign o_empty   = 1'b1;
+    assign o_rd_data      = mem_r[rd_addr_r];
+    assign array_clearing = 1'b0;
 
-  end else begin : g_regfile
-    logic  clearing;
+  end else if (!GROUPED) begin : g_regfile
     word_t ram_rd_data;
     logic  bypass_r;
     word_t bypass_data_r;
@@ -91,9 +132,9 @@ module tkv_bank_ram
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_clear   (i_clear),
-        .o_clearing(clearing),
-        .i_rd_en   (i_rd_en),
-        .i_rd_addr (i_rd_addr),
+        .o_clearing(array_clearing),
+        .i_rd_en   (rd_en),
+        .i_rd_addr (rd_addr),
         .o_rd_data (ram_rd_data),
         .i_wr_en   (i_wr_en[0]),
         .i_wr_addr (i_wr_addr[0]),
@@ -106,26 +147,49 @@ module tkv_bank_ram
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bypass_r <= 1'b0;
-      end else if (i_rd_en) begin
-        bypass_r <= i_wr_en[0] && (i_wr_addr[0] == i_rd_addr);
+      end else if (rd_en) begin
+        bypass_r <= i_wr_en[0] && (i_wr_addr[0] == rd_addr);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
+      if (rd_en) begin
         bypass_data_r <= i_wr_data[0];
       end
     end
 
     assign o_rd_data = bypass_r ? bypass_data_r : ram_rd_data;
-    assign o_busy    = clearing;
-    assign o_empty   = !clearing;
+
+  end else begin : g_grouped
+    tkv_ram #(
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_clear   (i_clear),
+        .o_clearing(array_clearing),
+        .i_rd_en   (rd_en),
+        .i_rd_addr (rd_addr),
+        .o_rd_data (o_rd_data),
+        .i_wr_en   (i_wr_en[0]),
+        .i_wr_addr (i_wr_addr[0]),
+        .i_wr_data (i_wr_data[0])
+    );
 
   end
+
+  assign o_busy  = array_clearing;
+  assign o_empty = !array_clearing;
 
 `ifndef SYNTHESIS
   if (WR_PORTS < 1 || WR_PORTS > 2 || (!FLOPS && WR_PORTS > 1)) begin : g_bad_ports
     $error("tkv_bank_ram takes two write ports only on flops");
+  end
+  if (LEAD != 0 && LEAD != 2) begin : g_bad_lead
+    $error("LEAD must be 0 or 2");
+  end
+  if (GROUPED && LEAD != 2) begin : g_bad_grouped_lead
+    $error("an array of more than 16 macros reads with LEAD 2");
   end
 
   if (FLOPS) begin : g_flop_checks

@@ -1,7 +1,7 @@
 // Harness for the storage, FIFO and arbiter unit tests
 module tb_storage #(
-    localparam int unsigned NUM_RAMS   = 7,
-    localparam int unsigned MAX_ADDR_W = 10,
+    localparam int unsigned NUM_RAMS   = 11,
+    localparam int unsigned MAX_ADDR_W = 12,
     localparam int unsigned MAX_PORTS  = 2
 ) (
     input logic i_clk,
@@ -34,13 +34,15 @@ module tb_storage #(
     output logic [2:0] arb_grant_idx
 );
 
-  // Depth and write ports of each instance
-  localparam int unsigned RAM_DEPTH[NUM_RAMS] = '{1, 8, 4, 16, 64, 256, 1024};
-  localparam int unsigned RAM_PORTS[NUM_RAMS] = '{1, 1, 2, 1, 1, 1, 1};
+  // Depth, write ports and read lead of each instance
+  localparam int unsigned RAM_DEPTH[NUM_RAMS] = '{1, 8, 4, 16, 64, 256, 1024, 1, 8, 256, 4096};
+  localparam int unsigned RAM_PORTS[NUM_RAMS] = '{1, 1, 2, 1, 1, 1, 1, 1, 1, 1, 1};
+  localparam int unsigned RAM_LEAD[NUM_RAMS] = '{0, 0, 0, 0, 0, 0, 0, 2, 2, 2, 2};
 
   for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
     localparam int unsigned DEPTH = RAM_DEPTH[i];
     localparam int unsigned PORTS = RAM_PORTS[i];
+    localparam int unsigned LEAD = RAM_LEAD[i];
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     logic           [PORTS-1:0]             wr_en;
@@ -55,7 +57,8 @@ module tb_storage #(
 
     tkv_bank_ram #(
         .DEPTH   (DEPTH),
-        .WR_PORTS(PORTS)
+        .WR_PORTS(PORTS),
+        .LEAD    (LEAD)
     ) u_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),

@@ -10,31 +10,41 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 WORD_W = 64
 WORD_MASK = (1 << WORD_W) - 1
 FLOP_MAX_BITS = 512
-MAX_ADDR_W = 10
+MAX_ADDR_W = 12
+GROUP_WORDS = 16 * 128
 MAX_PORTS = 2
 CLOCK_NS = 10
 
-# Name, DEPTH and WR_PORTS of each harness slice, in slice order
+# Name, DEPTH, WR_PORTS and LEAD of each harness slice, in slice order
 RAMS = [
-    ("word1", 1, 1),
-    ("flop8", 8, 1),
-    ("flop4x2", 4, 2),
-    ("rf16", 16, 1),
-    ("rf64", 64, 1),
-    ("rf256", 256, 1),
-    ("rf1024", 1024, 1),
+    ("word1", 1, 1, 0),
+    ("flop8", 8, 1, 0),
+    ("flop4x2", 4, 2, 0),
+    ("rf16", 16, 1, 0),
+    ("rf64", 64, 1, 0),
+    ("rf256", 256, 1, 0),
+    ("rf1024", 1024, 1, 0),
+    ("word1_lead", 1, 1, 2),
+    ("flop8_lead", 8, 1, 2),
+    ("rf256_lead", 256, 1, 2),
+    ("grouped4096", 4096, 1, 2),
 ]
 
 
 def mode_of(depth):
-    return "flops" if depth * WORD_W <= FLOP_MAX_BITS else "regfile"
+    if depth * WORD_W <= FLOP_MAX_BITS:
+        return "flops"
+    return "grouped" if depth > GROUP_WORDS else "regfile"
 
 
 def clear_cycles(depth):
-    """Cycles of o_busy after i_clear: one sweep of the deepest macro row."""
-    if mode_of(depth) == "flops":
+    """Cycles of o_busy after i_clear: one sweep of the deepest macro row, and
+    one more for a grouped file, whose sweep goes through its write register."""
+    mode = mode_of(depth)
+    if mode == "flops":
         return 0
-    return min(depth, 64 if depth <= 64 else 128)
+    sweep = min(depth, 64 if depth <= 64 else 128)
+    return sweep + 1 if mode == "grouped" else sweep
 
 
 class BankRamModel:
@@ -145,7 +155,7 @@ class Stimulus:
         self.depth = model.depth
         self.hot = rng.sample(range(self.depth), min(6, self.depth))
         self.phase = "sweep"
-        self.phase_left = self.depth
+        self.phase_left = min(self.depth, 600)
         self.sweep_addr = 0
         self.chain = None
 
@@ -192,7 +202,10 @@ class Stimulus:
                     if self.rng.random() < 0.7:
                         writes[p] = (self.rng.randrange(self.depth), self.data())
         elif self.phase == "same_word":
-            addr = self.rng.choice(self.hot)
+            # A hot word for a few cycles, so that writes meet reads in flight
+            if self.chain is None or self.rng.random() < 0.2:
+                self.chain = self.rng.choice(self.hot)
+            addr = self.chain
             rd = addr
             if not busy:
                 for p in range(ports):
@@ -223,7 +236,7 @@ class Stimulus:
 @cocotb.test()
 @cocotb.parametrize(index=list(range(len(RAMS))))
 async def bank_ram_random(dut, index):
-    name, depth, wr_ports = RAMS[index]
+    name, depth, wr_ports, lead = RAMS[index]
     ports = BankRamPorts(dut, index, depth, wr_ports)
     model = BankRamModel(depth, wr_ports)
     rng = random.Random(f"{name}-{depth}-{wr_ports}")
@@ -233,6 +246,9 @@ async def bank_ram_random(dut, index):
     clear_at = {0, 1700, 3100}
     stimulus = Stimulus(model, rng)
     pending = None
+    # Reads presented in the last LEAD cycles, by their nominal cycle
+    in_flight = [None] * lead
+    recent_writes = [set() for _ in range(lead + 1)]
     reads_checked = 0
     forwarded = 0
     other_busy = 0
@@ -251,7 +267,7 @@ async def bank_ram_random(dut, index):
             else:
                 other_busy += 1
 
-        if pending is not None:
+        if pending is not None and pending[1] is not None:
             got = ports.rd_data
             assert got == pending[1], (
                 f"cycle {cycle}: read of word {pending[0]} returned {got:#x}, expected {pending[1]:#x}"
@@ -266,17 +282,26 @@ async def bank_ram_random(dut, index):
             clear_at.discard(cycle)
         elif not model.clearing and cycle < cycles:
             rd, writes = stimulus.pick(busy)
-            if rd is not None and any(w is not None and w[0] == rd for w in writes):
-                forwarded += 1
 
         ports.drive(clear, rd, writes)
-        expected = model.step(clear, rd, writes)
-        pending = (rd, expected) if rd is not None else None
+        in_flight.append(rd)
+        nominal = in_flight.pop(0)
+        # A read whose nominal cycle meets a clear returns an undefined word
+        undefined = clear or model.clearing
+        # A write to the word between presentation and the nominal cycle
+        recent_writes.append({w[0] for w in writes if w is not None})
+        recent_writes.pop(0)
+        if nominal is not None and not undefined:
+            if any(nominal in cycle_writes for cycle_writes in recent_writes):
+                forwarded += 1
+        expected = model.step(clear, None if undefined else nominal, writes)
+        pending = (nominal, expected) if nominal is not None else None
 
     dut._log.info(
-        "%s (%s): %d reads checked, %d with a same-cycle write, %d clear busy",
+        "%s (%s, lead %d): %d reads checked, %d with a write since presentation, %d clear busy",
         name,
         model.mode,
+        lead,
         reads_checked,
         forwarded,
         clear_busy,
