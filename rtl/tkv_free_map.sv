@@ -6,7 +6,10 @@
 // any other bit operation waits in tkv_free_pending for a read-modify-write
 // slot. The refill walker follows the summaries upward in address order, takes
 // one whole leaf word into its staging register and hands its blocks to the
-// queue one per cycle.
+// queue one per cycle. The leaf RAM reads two cycles ahead: a probe's word is
+// read from the early read of its free, and takes and read-modify-writes are
+// proposed on the leaf port two cycles before their nominal cycle, where the
+// map confirms or drops them.
 module tkv_free_map
   import tkv_pkg::*;
 #(
@@ -17,6 +20,7 @@ module tkv_free_map
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_clear,
+    input  ahead_t                         i_ahead,
     output block_t   [TKV_QUEUE_DEPTH-1:0] o_queue_block,
     output qcount_t                        o_queue_count,
     input  count_t                         i_pop_n,
@@ -178,8 +182,6 @@ module tkv_free_map
 
   // Pending bit operations
   logic                  pending_direct;
-  logic                  exec_start;
-  block_t                exec_next_block;
   logic                  exec_valid;
   upd_e                  exec_kind;
   block_t                exec_block;
@@ -268,37 +270,54 @@ module tkv_free_map
     map_cached = cache_valid_r && (word_of(map_block) == cache_word_r);
   end
 
+  // Early reads
+  // The map reads the probe word of every free that reaches it, and a probe
+  // in X1 follows its early read two cycles later.
+  logic         ahead_read;
+  waddr_t       ahead_word;
+  logic   [1:0] ahead_read_r;
+
+  assign ahead_read = !TOP_ORDER && quiet && i_ahead.valid && (i_ahead.order <= order_t'(ORDER));
+  assign ahead_word = word_of(block_t'(i_ahead.page >> ORDER));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_read_r <= '0;
+    end else begin
+      ahead_read_r <= {ahead_read_r[0], ahead_read};
+    end
+  end
+
   // Leaf read port
-  // Probes come first. A read-modify-write is not started two cycles after a
-  // probe, because that probe's word may be written directly in the next
-  // cycle and the two writes would collide. A take also waits for a cycle
-  // without an update and for an empty pending buffer, so no bit operation
-  // on the taken word can be missed between its read and its load. Neither
-  // starts in the cycle of an update, which keeps the update's placement off
-  // the read address. The top order is the exception for read-modify-writes,
-  // because it is never probed and its pending buffer would otherwise not
-  // drain under a run of merges.
-  logic   rmw_ok;
+  // The port is given out two cycles before the nominal cycle, to the early
+  // read first, then a take, then a read-modify-write. A take or
+  // read-modify-write needs no probe in its nominal cycle or two cycles
+  // before, which the early reads of this cycle and two cycles ago tell. The
+  // rest of its rules is checked again in the nominal cycle, because updates
+  // and pending entries may arrive in between. A read-modify-write below the
+  // top order also waits for a nominal cycle without an update.
+  logic   propose_ok;
+  logic   rmw_confirm_ok;
   logic   take_start;
   waddr_t candidate;
+  logic   rmw_propose;
+  block_t rmw_block;
   logic   walk_idle;
   logic   walk_start_ok;
   logic   walk_take_ok;
   logic   walk_drop;
 
-  assign rmw_ok = quiet && !i_probe_valid && !cache_valid_r && !leaf_busy;
+  assign propose_ok = quiet && !leaf_busy && !ahead_read && !ahead_read_r[1];
+  assign rmw_confirm_ok = quiet && !i_probe_valid && !cache_valid_r && !leaf_busy
+      && (TOP_ORDER || !i_upd.valid);
 
   always_comb begin
-    leaf_rd_en   = 1'b0;
-    leaf_rd_addr = word_of(i_probe_block);
-    if (quiet && i_probe_valid) begin
-      leaf_rd_en = 1'b1;
-    end else if (take_start) begin
-      leaf_rd_en   = 1'b1;
+    leaf_rd_en   = ahead_read || take_start || rmw_propose;
+    leaf_rd_addr = ahead_word;
+    if (!ahead_read && take_start) begin
       leaf_rd_addr = candidate;
-    end else if (exec_start) begin
-      leaf_rd_en   = 1'b1;
-      leaf_rd_addr = word_of(exec_next_block);
+    end else if (!ahead_read && rmw_propose) begin
+      leaf_rd_addr = word_of(rmw_block);
     end
   end
 
@@ -343,7 +362,8 @@ module tkv_free_map
 
   tkv_bank_ram #(
       .DEPTH   (LEAF_WORDS),
-      .WR_PORTS(1)
+      .WR_PORTS(1),
+      .LEAD    (2)
   ) u_leaf (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -385,26 +405,27 @@ module tkv_free_map
       .HEADROOM     (PB_HEADROOM),
       .EXEC_WITH_OPS(TOP_ORDER)
   ) u_pending (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_quiet          (quiet),
-      .i_op_valid       (map_valid),
-      .i_op_kind        (map_kind),
-      .i_op_block       (map_block),
-      .i_op_cached      (map_cached),
-      .o_direct         (pending_direct),
-      .i_exec_ok        (rmw_ok && !take_start && (TOP_ORDER || !i_upd.valid)),
-      .o_exec_start     (exec_start),
-      .o_exec_next_block(exec_next_block),
-      .o_exec_valid     (exec_valid),
-      .o_exec_kind      (exec_kind),
-      .o_exec_block     (exec_block),
-      .i_probe_block    (i_probe_block),
-      .o_probe_insert   (pending_probe_insert),
-      .o_probe_remove   (pending_probe_remove),
-      .o_insert_pending (pending_insert),
-      .o_empty          (pending_empty),
-      .o_high           (pending_high)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_quiet         (quiet),
+      .i_op_valid      (map_valid),
+      .i_op_kind       (map_kind),
+      .i_op_block      (map_block),
+      .i_op_cached     (map_cached),
+      .o_direct        (pending_direct),
+      .i_propose_ok    (propose_ok && !take_start),
+      .o_propose       (rmw_propose),
+      .o_propose_block (rmw_block),
+      .i_confirm_ok    (rmw_confirm_ok),
+      .o_exec_valid    (exec_valid),
+      .o_exec_kind     (exec_kind),
+      .o_exec_block    (exec_block),
+      .i_probe_block   (i_probe_block),
+      .o_probe_insert  (pending_probe_insert),
+      .o_probe_remove  (pending_probe_remove),
+      .o_insert_pending(pending_insert),
+      .o_empty         (pending_empty),
+      .o_high          (pending_high)
   );
 
   always_comb begin
@@ -413,12 +434,60 @@ module tkv_free_map
   end
 
   // Refill walker
+  // A take is proposed in p and confirmed in its nominal cycle T = p+2 under
+  // the rules of T, and a bitmap insert below its word in p to T cancels it,
+  // because the walker saw none of those. A cancelled take drops the walker
+  // and the younger take in flight, and the walker starts again from the top.
+  logic         take_kill_any;
+  logic   [1:0] take_flight_r;
+  logic   [1:0] take_flight_nxt;
+  logic   [1:0] take_killed_r;
+  logic   [1:0] take_killed_nxt;
+  waddr_t [1:0] take_flight_word_r;
+  logic   [2:0] take_kill;
+  logic         take_confirm;
+  logic         take_fail;
+
   always_comb begin
     walk_start_ok = (stage_r == S_EMPTY) && !loading_r && queue_room && (rest_r != '0)
         && !pending_insert && !(direct_valid_r && (direct_kind_r == UPD_INSERT))
         && !levels_set_pending;
-    walk_take_ok = rmw_ok && (stage_r == S_EMPTY) && pending_empty && !i_upd.valid;
+    walk_take_ok = propose_ok && (stage_r == S_EMPTY) && pending_empty;
     walk_drop = !queue_room || (stage_r == S_BACK) || (rest_r == '0) || (loading_r && !load_commit);
+  end
+
+  always_comb begin
+    // Inserts of this cycle below the words in flight, kept off the placement
+    take_kill_any = upd_insert;
+    take_kill[0] = take_kill_any && (word_of(op_block) < candidate);
+    take_kill[1] = take_kill_any && (word_of(op_block) < take_flight_word_r[0]);
+    take_kill[2] = take_kill_any && (word_of(op_block) < take_flight_word_r[1]);
+
+    take_confirm = take_flight_r[1] && !take_killed_r[1] && !take_kill[2] && !walk_drop && quiet
+        && !leaf_busy && !i_probe_valid && !cache_valid_r && (stage_r == S_EMPTY)
+        && pending_empty && !i_upd.valid;
+    take_fail = take_flight_r[1] && !take_confirm;
+  end
+
+  always_comb begin
+    take_flight_nxt = {take_flight_r[0], take_start};
+    take_killed_nxt = {take_killed_r[0] || take_kill[1], take_kill[0]};
+    if (walk_drop || take_fail || !quiet) begin
+      take_flight_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_flight_r <= '0;
+    end else begin
+      take_flight_r <= take_flight_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_killed_r <= take_killed_nxt;
+    take_flight_word_r <= {take_flight_word_r[0], candidate};
   end
 
   // Bitmap inserts reach the walker one cycle late. No take starts in the
@@ -448,7 +517,7 @@ module tkv_free_map
       .i_quiet       (quiet),
       .i_start_ok    (walk_start_ok),
       .i_take_ok     (walk_take_ok),
-      .i_drop        (walk_drop),
+      .i_drop        (walk_drop || take_fail),
       .i_insert_valid(walk_insert_r),
       .i_insert_word (walk_insert_word_r),
       .o_rd_en       (walk_rd_en),
@@ -595,7 +664,7 @@ module tkv_free_map
 
   assign o_busy = busy_r || leaf_busy || levels_busy;
   assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
-      && !direct_valid_r
+      && !direct_valid_r && (take_flight_r == '0) && !loading_r
       && !levels_pending && (!queue_room || (rest_r == '0));
 
   assign o_queue_block = queue_block;
@@ -616,7 +685,7 @@ module tkv_free_map
       clearing_r <= clearing_nxt;
       busy_r <= busy_nxt;
       rest_r <= rest_nxt;
-      loading_r <= take_start;
+      loading_r <= take_confirm;
       stage_r <= stage_nxt;
       direct_valid_r <= direct_valid_nxt && quiet;
       probe_valid_r <= i_probe_valid && quiet;
@@ -625,7 +694,7 @@ module tkv_free_map
   end
 
   always_ff @(posedge i_clk) begin
-    take_word_r <= candidate;
+    take_word_r <= take_flight_word_r[1];
     stage_word_r <= stage_word_nxt;
     stage_bits_r <= stage_bits_nxt;
     direct_kind_r <= map_kind;
@@ -680,6 +749,36 @@ module tkv_free_map
       (i_clear || clearing_r) |-> !(i_upd.valid || i_probe_valid || i_tail_valid
           || (i_pop_n != '0)))
   else $error("micro-op during a clear");
+
+  a_no_ahead_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_clear || clearing_r) |-> !i_ahead.valid)
+  else $error("early read during a clear");
+
+  // Every probe follows the early read of its free two cycles before
+  logic   [1:0] ahead_valid_r;
+  block_t [1:0] ahead_block_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_valid_r <= '0;
+    end else begin
+      ahead_valid_r <= {ahead_valid_r[0], i_ahead.valid && (i_ahead.order <= order_t'(ORDER))};
+    end
+    ahead_block_r <= {ahead_block_r[0], block_t'(i_ahead.page >> ORDER)};
+  end
+
+  a_probe_after_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_valid |-> (ahead_valid_r[1] && ((ahead_block_r[1] ^ block_t'(1)) == i_probe_block)))
+  else $error("probe of block %0d without the early read of its free", i_probe_block);
+
+  a_probe_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_probe_valid || (32'(i_probe_block) < NUM_BLOCKS))
+      && (!i_tail_valid || (32'(i_tail_block) < NUM_BLOCKS))
+      && (!i_ahead.valid || (32'(i_ahead.page) < NUM_PAGES)))
+  else $error("probe, tail or early read beyond the map");
 
   a_one_leaf_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

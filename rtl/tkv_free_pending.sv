@@ -3,10 +3,13 @@
 // A bit operation whose leaf word was not read by a probe two cycles earlier
 // waits here for a read-modify-write slot on the leaf port. A remove that
 // meets a pending insert of the same block cancels both, so an evicted block
-// that has not reached the bitmap yet is still free state. Entries start their
-// read-modify-write lowest slot first, one per granted cycle. Unless
-// EXEC_WITH_OPS is set, the grant never comes in a cycle with a new
-// operation, so a start does not wait for the cancel compare.
+// that has not reached the bitmap yet is still free state. The leaf reads two
+// cycles ahead, so the lowest entry that is not in flight is proposed with its
+// read address, and two cycles later its read-modify-write starts if the map
+// confirms it, or the proposal is dropped. Up to two entries are in flight,
+// and they stay in the buffer until they start. Unless EXEC_WITH_OPS is set,
+// the confirmation never comes in a cycle with a new operation, so a start
+// does not wait for the cancel compare.
 module tkv_free_pending
   import tkv_pkg::*;
 #(
@@ -23,9 +26,10 @@ module tkv_free_pending
     input  block_t i_op_block,
     input  logic   i_op_cached,
     output logic   o_direct,
-    input  logic   i_exec_ok,
-    output logic   o_exec_start,
-    output block_t o_exec_next_block,
+    input  logic   i_propose_ok,
+    output logic   o_propose,
+    output block_t o_propose_block,
+    input  logic   i_confirm_ok,
     output logic   o_exec_valid,
     output upd_e   o_exec_kind,
     output block_t o_exec_block,
@@ -78,12 +82,16 @@ module tkv_free_pending
     end
   end
 
-  // Read-modify-write start
+  // Proposal
+  // In-flight entries are marked one-hot. A cancel drops the mark of its
+  // entry, so a slot that is freed and loaded again is never started from an
+  // older proposal.
+  logic [DEPTH-1:0] flight_r[2];
   logic [DEPTH-1:0] ready;
   logic [DEPTH-1:0] pick;
 
   always_comb begin
-    ready = EXEC_WITH_OPS ? (valid_r & ~cancel_hit) : valid_r;
+    ready = valid_r & ~cancel_hit & ~flight_r[0] & ~flight_r[1];
     pick  = '0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
       if (ready[i]) begin
@@ -91,24 +99,41 @@ module tkv_free_pending
         pick[i] = 1'b1;
       end
     end
-    o_exec_start   = i_exec_ok && (|ready);
-
-    exec_block_nxt = exec_block_r;
-    exec_kind_nxt  = exec_kind_r;
+    o_propose = i_propose_ok && (|ready);
+    o_propose_block = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (pick[i]) begin
+        o_propose_block = block_r[i];
+      end
+    end
+  end
+
+  // Read-modify-write start
+  logic [DEPTH-1:0] due;
+  logic             exec_start;
+
+  always_comb begin
+    due = flight_r[1] & valid_r;
+    if (EXEC_WITH_OPS) begin
+      due = due & ~cancel_hit;
+    end
+    exec_start = i_confirm_ok && (|due);
+
+    exec_block_nxt = exec_block_r;
+    exec_kind_nxt = exec_kind_r;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (due[i]) begin
         exec_block_nxt = block_r[i];
         exec_kind_nxt  = kind_r[i];
       end
     end
-    o_exec_next_block = exec_block_nxt;
   end
 
   // Entries
   always_comb begin
     valid_nxt = valid_r & ~cancel_hit;
-    if (o_exec_start) begin
-      valid_nxt = valid_nxt & ~pick;
+    if (exec_start) begin
+      valid_nxt = valid_nxt & ~due;
     end
     kind_nxt  = kind_r;
     block_nxt = block_r;
@@ -154,10 +179,14 @@ module tkv_free_pending
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      flight_r[0] <= '0;
+      flight_r[1] <= '0;
       exec_valid_r <= 1'b0;
     end else begin
       valid_r <= i_quiet ? valid_nxt : '0;
-      exec_valid_r <= o_exec_start && i_quiet;
+      flight_r[0] <= (o_propose && i_quiet) ? pick : '0;
+      flight_r[1] <= i_quiet ? (flight_r[0] & ~cancel_hit) : '0;
+      exec_valid_r <= exec_start && i_quiet;
     end
   end
 
@@ -178,8 +207,16 @@ module tkv_free_pending
   end
 
   a_exec_not_cancelled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exec_start |-> !(|(pick & cancel_hit)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_start |-> !(|(due & cancel_hit)))
   else $error("read-modify-write started for a cancelled entry");
+
+  a_one_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(flight_r[1]))
+  else $error("two pending entries due in one cycle");
+
+  a_flight_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flight_r[0] & flight_r[1]) == '0)
+  else $error("pending entry proposed twice while in flight");
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enqueue |-> (free_slot != '0))

@@ -15,15 +15,17 @@ WORD_BITS = 6
 CLOCK_NS = 10
 UPD_INSERT = 0
 UPD_REMOVE = 1
+PAGE_W = 20
+ORDER_W = 4
 
-# Harness prefix, NUM_PAGES, ORDER
+# Harness prefix, NUM_PAGES, ORDER, MAX_ORDER
 MAPS = {
-    "p4k_o0": (4096, 0),
-    "p4k_o3": (4096, 3),
-    "p16k_o0": (16384, 0),
-    "p1m_o0": (1 << 20, 0),
-    "p4k_o7": (4096, 7),
-    "p4k_o9": (4096, 9),
+    "p4k_o0": (4096, 0, 10),
+    "p4k_o3": (4096, 3, 10),
+    "p16k_o0": (16384, 0, 10),
+    "p1m_o0": (1 << 20, 0, 10),
+    "p4k_o7": (4096, 7, 8),
+    "p4k_o9": (4096, 9, 10),
 }
 
 # Cycles a quiet map may take to refill its queue and drain its buffers
@@ -74,8 +76,11 @@ class MapHarness:
     def __init__(self, dut, prefix, seed):
         self.dut = dut
         self.prefix = prefix
-        pages, order = MAPS[prefix]
+        pages, order, max_order = MAPS[prefix]
+        self.order = order
         self.num_blocks = pages >> order
+        # The top order has no buddy, so nothing probes it
+        self.probed = order <= max_order - 2
         self.rng = random.Random(seed)
         self.model = FreeSet()
         self.count = 0
@@ -100,6 +105,14 @@ class MapHarness:
         self.sig("probe_valid").value = 0
         self.sig("probe_block").value = 0
         self.sig("upd").value = 0
+        self.sig("ahead").value = 0
+
+    def drive_ahead(self, block, lower=0):
+        """Early read of the free of block's buddy, whose probe of block comes
+        two cycles later. lower gives a free of that many orders below the map."""
+        order = max(0, self.order - lower)
+        page = (block ^ 1) << self.order
+        self.sig("ahead").value = (1 << (ORDER_W + PAGE_W)) | (order << PAGE_W) | page
 
     @property
     def may_issue(self):
@@ -123,15 +136,17 @@ class MapHarness:
             f"free blocks are {expected}, last ops {list(self.history)}"
         )
 
-    async def tick(self, pop=0, tail=None, probe=None, upd=None, clear=False, fired=False):
+    async def tick(self, pop=0, tail=None, probe=None, upd=None, clear=False, fired=False, ahead=None, lower=0):
         """Apply one cycle of micro-ops at the next rising edge, then check.
 
-        An update of a free whose probe was already issued (fired) is never
-        held back, because a busy map only stops operations that have not
-        fired yet.
+        A probe or update of a free that has already fired is never held
+        back, because a busy map only stops operations that have not fired
+        yet. ahead is the block that an early read announces, whose probe may
+        follow two cycles later.
         """
-        if pop or tail is not None or probe is not None or (upd is not None and not fired):
+        if pop or tail is not None or (probe is not None and not fired) or (upd is not None and not fired):
             assert self.may_issue, "testbench issued an op while the map was busy"
+        assert probe is None or self.probed, "testbench probed the top order"
         assert pop <= self.count
         assert not (upd is not None and (pop or tail is not None))
         assert not (probe is not None and (pop or tail is not None))
@@ -150,6 +165,8 @@ class MapHarness:
         if upd is not None:
             kind, block = upd
             self.sig("upd").value = (1 << (BLOCK_W + 1)) | (kind << BLOCK_W) | block
+        if ahead is not None:
+            self.drive_ahead(ahead, lower)
 
         await RisingEdge(self.dut.i_clk)
         self.cycle += 1
@@ -277,14 +294,34 @@ class MapHarness:
         return self.rng.randrange(self.num_blocks)
 
     async def random_traffic(self, cycles, pop_weight=0.25):
-        """Random legal micro-ops, with lockstep updates two cycles after probes."""
+        """Random legal micro-ops, with lockstep updates two cycles after probes.
+
+        Every probe is chosen two cycles ahead and announced by its early read,
+        and about one early read in eight is not followed by its probe.
+        """
         lockstep = {}
+        planned = {}
         for _ in range(cycles):
+            edge = self.cycle + 1
+            ahead = None
+            lower = 0
+            if self.probed and self.rng.random() < 0.4:
+                ahead = self.random_probe()
+                due = lockstep.get(edge + 2)
+                if due is not None and self.rng.random() < 0.5:
+                    # Same word as the update due with the probe
+                    ahead = ((due[1] >> WORD_BITS) << WORD_BITS) | self.rng.randrange(1 << WORD_BITS)
+                    ahead = min(ahead, self.num_blocks - 1)
+                if self.order and self.rng.random() < 0.3:
+                    lower = self.rng.randint(1, self.order)
+                if self.rng.random() < 0.875:
+                    planned[edge + 2] = ahead
+            probe = planned.pop(edge, None)
             if not self.may_issue:
-                lockstep.pop(self.cycle + 1, None)
-                await self.tick()
+                lockstep.pop(edge, None)
+                await self.tick(ahead=ahead, lower=lower)
                 continue
-            pending = lockstep.pop(self.cycle + 1, None)
+            pending = lockstep.pop(edge, None)
             upd = None
             if pending is not None:
                 kind, block = pending
@@ -296,30 +333,23 @@ class MapHarness:
                     if fresh is not None:
                         upd = (UPD_INSERT, fresh)
             choice = self.rng.random()
-            if upd is None and choice < pop_weight:
+            if upd is None and probe is None and choice < pop_weight:
                 pop = self.rng.randrange(0, self.count + 1)
                 tail = None
                 # A split tail only lands in an order that its own pop empties
                 if self.count == len(self.model) and self.rng.random() < 0.3:
                     pop = self.count
                     tail = self.rng.randrange(self.num_blocks)
-                await self.tick(pop=pop, tail=tail)
+                await self.tick(pop=pop, tail=tail, ahead=ahead, lower=lower)
                 continue
-            probe = None
-            if choice < pop_weight + 0.35:
-                probe = self.random_probe()
-                if upd is not None and self.rng.random() < 0.5:
-                    # Same word as the update of this cycle
-                    probe = ((upd[1] >> WORD_BITS) << WORD_BITS) | self.rng.randrange(1 << WORD_BITS)
-                    probe = min(probe, self.num_blocks - 1)
-                if self.rng.random() < 0.5:
-                    if probe in self.model:
-                        lockstep[self.cycle + 3] = (UPD_REMOVE, probe)
-                    else:
-                        lockstep[self.cycle + 3] = (UPD_INSERT, probe)
+            if probe is not None and self.rng.random() < 0.5:
+                if probe in self.model:
+                    lockstep[edge + 2] = (UPD_REMOVE, probe)
+                else:
+                    lockstep[edge + 2] = (UPD_INSERT, probe)
             if upd is None and self.rng.random() < 0.55:
                 upd = self.random_upd()
-            await self.tick(probe=probe, upd=upd, fired=pending is not None)
+            await self.tick(probe=probe, upd=upd, fired=pending is not None, ahead=ahead, lower=lower)
 
     async def measure_refill(self, rounds):
         """Pop 16 from a quiet map and count the cycles until 16 are queued again."""
@@ -483,28 +513,27 @@ async def test_scattered_summary_1m(dut):
 
 
 class FreeStream:
-    """Frees at one order, each a probe of the buddy in X1 and an update two cycles later.
+    """Frees at one order as the issue unit and the coalescing engine send them.
 
+    A free presents its early read in one cycle, fires in the next if the map
+    shows room, probes its buddy in X1 and sends its update two cycles later.
     The update is decided from the model when it is sent, as the engine does
     after correcting the probe answer for the older free's update: the buddy
     is removed if it is free by then, otherwise the block itself is inserted.
+    A bare probe is that of a free that fails its check and sends no update.
     """
 
     def __init__(self, harness):
         self.harness = harness
+        self.fires = {}
+        self.probes = {}
         self.updates = {}
         self.blocks = set()
+        self.same_word = 0
 
     @property
     def in_flight(self):
-        return bool(self.updates)
-
-    def fire(self, block):
-        h = self.harness
-        assert block not in h.model and block not in self.blocks
-        self.updates[h.cycle + 3] = block
-        self.blocks.add(block)
-        return block ^ 1
+        return bool(self.updates or self.fires or self.probes)
 
     def due(self):
         """Update of the free whose probe went out two cycles before the next edge."""
@@ -518,15 +547,39 @@ class FreeStream:
         return (UPD_INSERT, block)
 
     async def step(self, block=None, probe=None, pop=0):
-        """One cycle: the due update, and a new free of block or a bare probe or a pop."""
+        """One cycle: the due update and probe, the fire of the free announced
+        in the cycle before, and the early read of a new free of block or of a
+        bare probe. A pop goes only into a cycle without a probe."""
+        h = self.harness
+        edge = h.cycle + 1
         upd = self.due()
+        fired = self.fires.pop(edge, None)
+        if fired is not None:
+            block_fired, with_update = fired
+            if h.may_issue:
+                self.probes[edge + 1] = block_fired ^ 1 if with_update else block_fired
+                if with_update:
+                    self.updates[edge + 3] = block_fired
+            elif with_update:
+                self.blocks.discard(block_fired)
+        ahead = None
         if block is not None:
-            probe = self.fire(block)
-        note_coverage(self.harness, probe, upd)
-        await self.harness.tick(probe=probe, upd=upd, pop=pop, fired=True)
+            assert block not in h.model and block not in self.blocks
+            self.blocks.add(block)
+            self.fires[edge + 1] = (block, True)
+            ahead = block ^ 1
+        elif probe is not None:
+            self.fires[edge + 1] = (probe, False)
+            ahead = probe
+        now = self.probes.pop(edge, None)
+        assert not (now is not None and pop), "testbench popped in a probe cycle"
+        if now is not None and upd is not None and now >> WORD_BITS == upd[1] >> WORD_BITS:
+            self.same_word += 1
+        note_coverage(h, now, upd)
+        await h.tick(probe=now, upd=upd, pop=pop, fired=True, ahead=ahead)
 
     async def finish(self):
-        while self.updates:
+        while self.in_flight:
             await self.step()
 
 
@@ -634,20 +687,16 @@ async def engine_traffic(harness, cycles, rate=0.8, pop_rate=0.05):
     """Frees back to back on a few words around the queue's end, with pops between bursts."""
     h = harness
     stream = FreeStream(h)
-    same_word = 0
     for _ in range(cycles):
-        due = stream.updates.get(h.cycle + 1)
         if not stream.in_flight and h.count and h.may_issue and h.rng.random() < pop_rate:
             await stream.step(pop=h.rng.randrange(1, h.count + 1))
             continue
         block = None
         if h.may_issue and h.rng.random() < rate:
             block = focus_block(h, stream)
-        if block is not None and due is not None and (block >> WORD_BITS) == (due >> WORD_BITS):
-            same_word += 1
         await stream.step(block=block)
     await stream.finish()
-    return same_word
+    return stream.same_word
 
 
 @cocotb.test()
@@ -747,12 +796,12 @@ async def staging_trials(harness, layout, pop, frees, delays, watch=None):
         stream = FreeStream(h)
         seen = False
         last = max(offset for offset, _ in frees)
-        for t in range(last + 3):
+        for t in range(last + 5):
             block = None
             for offset, candidate in frees:
                 if offset == t and candidate not in h.model:
                     block = candidate
-            if (t == 0 or watch is not None) and staged(h, target):
+            if (t == 2 or watch is not None) and staged(h, target):
                 seen = True
             await stream.step(block=block)
         await stream.finish()
@@ -770,10 +819,10 @@ async def test_staged_buddy_merges(dut):
     hits = await staging_trials(h, layout, pop=2, frees=[(0, 40)], delays=delays)
     hits += await staging_trials(h, layout, pop=1, frees=[(0, 40)], delays=delays)
     hits += await staging_trials(h, layout, pop=1, frees=[(0, 40), (1, 44)], delays=delays)
-    # Fired in the load cycle of 41, so the remove of 45 arrives when 45 is the
+    # Fired around the load cycle of 41, so the remove of 45 arrives when 45 is the
     # next block to leave the staging
     layout = list(range(2, 34, 2)) + [41, 43, 45, 47, 300]
-    hits += await staging_trials(h, layout, pop=3, frees=[(0, 44)], delays=[None, 0, 1, 2], watch=41)
+    hits += await staging_trials(h, layout, pop=3, frees=[(0, 44)], delays=[None] + list(range(0, 8)), watch=41)
     dut._log.info("staged buddy: buddy staged at the probe in %d trials", hits)
     assert hits > 0
     cover = report_coverage(h, "staged buddy")
@@ -796,9 +845,9 @@ async def test_insert_below_staged(dut):
     # Inserts below the queue's end while the next staged block would be appended
     layout = [4 * k + 1 for k in range(16)] + [65, 67, 69, 71, 300]
     hits += await staging_trials(h, layout, pop=1, frees=[(0, 10), (1, 14)], delays=delays, watch=67)
-    # Fired in the load cycle of 65, so the insert of 10 arrives while the queue
+    # Fired around the load cycle of 65, so the insert of 10 arrives while the queue
     # holds 15 and 69 would be appended
-    hits += await staging_trials(h, layout, pop=3, frees=[(0, 10)], delays=[None, 0, 1, 2], watch=65)
+    hits += await staging_trials(h, layout, pop=3, frees=[(0, 10)], delays=[None] + list(range(0, 8)), watch=65)
     dut._log.info("insert below staging: buddy staged at the probe in %d trials", hits)
     assert hits > 0
     cover = report_coverage(h, "insert below staging")
@@ -816,8 +865,8 @@ async def test_free_into_empty_bitmap(dut):
         stream = FreeStream(h)
         block = 4000 if 4000 not in layout else 4002
         await stream.step(block=block)
-        await stream.step()
-        await stream.step()
+        for _ in range(4):
+            await stream.step()
         # The update was applied at the last edge, so the queue holds it now
         assert block in h.queue, f"block {block} not queued one cycle after its update, queue {h.queue}"
         await drain_all(h)
@@ -913,9 +962,10 @@ async def test_clear_under_traffic(dut):
         await h.settle()
         # A pop starts the walker, then bitmap inserts without a probe of their
         # word wait while bare probes keep the leaf port busy
-        await h.tick(pop=2 + trial)
+        await h.tick(pop=2 + trial, ahead=60)
+        await h.tick(ahead=61)
         for i in range(5):
-            await h.tick(probe=60 + i, upd=(UPD_INSERT, 5000 + 7 * i), fired=True)
+            await h.tick(probe=60 + i, upd=(UPD_INSERT, 5000 + 7 * i), fired=True, ahead=62 + i)
         pending = int(inst.u_pending.valid_r.value) != 0 or int(inst.u_pending.exec_valid_r.value)
         walking = int(inst.u_walker.walk_r.value) != 0 or int(inst.stage_r.value) != 0
         busy_at_clear += int(pending and walking)
@@ -924,8 +974,10 @@ async def test_clear_under_traffic(dut):
             assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
         assert int(inst.u_pending.valid_r.value) == 0 and int(inst.u_pending.exec_valid_r.value) == 0
         assert int(inst.u_walker.walk_r.value) == 0
+        await h.tick(ahead=900)
+        await h.tick(ahead=901)
         for probe in range(900, 5100):
-            await h.tick(probe=probe)
+            await h.tick(probe=probe, ahead=probe + 2 if probe + 2 < 5100 else None)
         layout = [7, 2000, 3001]
         await h.load(layout)
         await h.settle()
@@ -942,13 +994,18 @@ async def test_walker_under_probes(dut):
     h = await start(dut, "p16k_o0", 59)
     await h.load([64 * word + 3 for word in range(64)])
     await h.settle()
-    await h.tick(pop=QUEUE_DEPTH)
+    await h.tick(pop=QUEUE_DEPTH, ahead=10000)
+    await h.tick(ahead=10000)
     for _ in range(200):
-        await h.tick(probe=10000)
+        await h.tick(probe=10000, ahead=10000)
     stalled = h.count
     periods = 12
+
+    def probed(t):
+        return t % 8 not in (3, 5)
+
     for t in range(8 * periods):
-        await h.tick(probe=None if t % 8 in (3, 5) else 10000)
+        await h.tick(probe=10000 if probed(t) else None, ahead=10000 if probed(t + 2) else None)
     gained = h.count - stalled
     dut._log.info(
         "walker under probes: %d blocks refilled in 200 cycles with a probe every cycle, "
