@@ -5,7 +5,8 @@
 // marks that are not written yet, and a passed check takes its block out of
 // the entry. The head entry drains one table word per cycle: the word of its
 // lowest remaining block, with every block of the entry in that word merged
-// into one read-modify-write.
+// into one read-modify-write. The drained blocks are those left after the
+// take-out of the same cycle, so a drain may carry no block at all.
 module tkv_mark_buffer
   import tkv_pkg::*;
 #(
@@ -148,9 +149,10 @@ module tkv_mark_buffer
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      same_word[i] = head_mask[i] && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == drain_word);
-      bit_high[i]  = 8'(same_word[i]) << head_block[i][TKV_WORD_BITS_W-1:3];
-      bit_low[i]   = 8'(1) << head_block[i][2:0];
+      same_word[i] = head_mask[i] && !entry_clear[head_r][i]
+          && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == drain_word);
+      bit_high[i] = 8'(same_word[i]) << head_block[i][TKV_WORD_BITS_W-1:3];
+      bit_low[i] = 8'(1) << head_block[i][2:0];
     end
     for (int b = 0; b < TKV_WORD_W; b++) begin
       o_drain_bits[b] = 1'b0;
@@ -245,6 +247,10 @@ module tkv_mark_buffer
   a_drain_not_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & entry_clear[head_r]) == '0)
   else $error("a drained block was also taken by a check");
+
+  a_drain_in_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & ~head_mask) == '0)
+  else $error("drained block outside the head entry");
 
   a_mark_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

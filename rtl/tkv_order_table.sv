@@ -1,22 +1,27 @@
 // Allocated-block order table
 //
-// Each order keeps one allocated bit per block in its own RAM. A check
-// reads the page's word at every order the page is aligned to, looks up the
-// mark buffer in the same cycle, and decides its status in the next cycle from
-// that one snapshot. A passed check clears its bit by writing the word back in
-// that next cycle, and the RAM forwards the write to a check of the same word
-// right behind it. The mark buffer drains into the RAMs on the port cycles that
-// checks leave free.
+// Each order keeps one allocated bit per block in its own RAM, which reads two
+// cycles ahead. The early read of a free reads the page's word at every order
+// the page is aligned to, so the free's check in X1 looks up the mark buffer
+// and the drain stages in the same cycle as its nominal read and decides its
+// status in X2 from that one snapshot. A passed check clears its bit by
+// writing the word back in X2, and the RAM forwards the write to a check of
+// the same word right behind it. The mark buffer drains on the port cycles
+// that early reads leave free, and its blocks wait in three drain stages until
+// their read-modify-write.
 module tkv_order_table
   import tkv_pkg::*;
 #(
-    parameter int unsigned NUM_PAGES = 1 << 20,
-    parameter int unsigned MAX_ORDER = 10
+    parameter int unsigned NUM_PAGES    = 1 << 20,
+    parameter int unsigned MAX_ORDER    = 10,
+    // Marks the table takes from any cycle in which o_busy is low
+    parameter int unsigned MARK_RESERVE = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
 
+    input  ahead_t  i_ahead,
     input  mark_t   i_mark,
     input  check_t  i_check,
     output status_e o_check_status,
@@ -28,13 +33,10 @@ module tkv_order_table
   localparam int unsigned PAGE_BITS = $clog2(NUM_PAGES);
   localparam int unsigned WORD_ADDR_W = PAGE_BITS - TKV_WORD_BITS_W;
 
-  // Marks the table takes from any cycle in which o_busy is low, whatever
-  // o_busy does later. The front end holds allocations at its port only, so
-  // the reserve covers the grant that o_busy gates, the four entries of the
-  // issue queue, and the allocations in IS, X1 and X2. Two more entries keep
-  // one-word marks on every cycle from raising o_busy.
-  localparam int unsigned MARK_RESERVE = 8;
+  // Two entries on top of the reserve keep one-word marks on every cycle from
+  // raising o_busy.
   localparam int unsigned MB_DEPTH = MARK_RESERVE + 2;
+  localparam int unsigned STAGES = 3;
 
   typedef logic [PAGE_BITS-1:0] index_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
@@ -57,28 +59,38 @@ module tkv_order_table
     return (words > 0) ? words : 1;
   endfunction
 
-  // Check decode
-  index_t                     check_page;
-  logic       [MAX_ORDER-1:0] check_read;
-  word_addr_t [MAX_ORDER-1:0] check_word;
-
-  // The bit index is taken from the registered page in the next cycle
+  // Page decode of the early read and of the check
+  // Only the word address is taken from the early read, and the bit index
+  // from the registered check page in the next cycle.
   /* verilator lint_off UNUSEDSIGNAL */
+  index_t     [MAX_ORDER-1:0] ahead_index;
   index_t     [MAX_ORDER-1:0] check_index;
   /* verilator lint_on UNUSEDSIGNAL */
+  index_t                     ahead_page;
+  index_t                     check_page;
+  logic       [MAX_ORDER-1:0] ahead_read;
+  word_addr_t [MAX_ORDER-1:0] ahead_word;
+  logic       [MAX_ORDER-1:0] check_read;
+  word_addr_t [MAX_ORDER-1:0] check_word;
+  bit_t       [MAX_ORDER-1:0] check_bit;
 
+  assign ahead_page = i_ahead.page[PAGE_BITS-1:0];
   assign check_page = i_check.page[PAGE_BITS-1:0];
 
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
+      ahead_index[m] = ahead_page >> m;
+      ahead_word[m]  = ahead_index[m][PAGE_BITS-1:TKV_WORD_BITS_W];
+      ahead_read[m]  = i_ahead.valid && ((ahead_page & index_t'((1 << m) - 1)) == '0);
       check_index[m] = check_page >> m;
       check_word[m]  = check_index[m][PAGE_BITS-1:TKV_WORD_BITS_W];
+      check_bit[m]   = check_index[m][TKV_WORD_BITS_W-1:0];
       check_read[m]  = i_check.valid && ((check_page & index_t'((1 << m) - 1)) == '0);
     end
   end
 
   // Mark buffer
-  logic       [MAX_ORDER-1:0] hit;
+  logic       [MAX_ORDER-1:0] entry_hit;
   logic                       drain_valid;
   order_t                     drain_order;
   word_addr_t                 drain_word;
@@ -98,7 +110,7 @@ module tkv_order_table
       .i_clear      (i_clear),
       .i_mark       (i_mark),
       .i_check      (i_check),
-      .o_hit        (hit),
+      .o_hit        (entry_hit),
       .o_drain_valid(drain_valid),
       .o_drain_order(drain_order),
       .o_drain_word (drain_word),
@@ -109,20 +121,71 @@ module tkv_order_table
   );
 
   // Port arbitration
-  // A check owns the read port of every table it reads, so the drain goes
-  // only to a table that no check reads in this cycle.
+  // An early read owns the read port of every table it reads, so a drain is
+  // proposed only to a table that no early read takes in this cycle. The
+  // drain is read with the nominal cycle two cycles later and written in the
+  // cycle after, when no check can write back to that table, because such a
+  // check would have read it in this cycle.
   logic [MAX_ORDER-1:0] ram_busy;
   logic                 clear_busy_r;
-  logic                 drain_blocked;
 
-  assign drain_blocked = order_bit(check_read, drain_order);
-  assign drain_grant   = drain_valid && !drain_blocked && !i_clear && !clear_busy_r;
+  assign drain_grant = drain_valid && !order_bit(
+      ahead_read, drain_order
+  ) && !i_clear && !clear_busy_r;
+
+  // Drain stages
+  // A drain proposed in p sits in stage 1 in p+1, stage 2 in p+2 and stage 3
+  // in p+3, where it is written. A check looks up stage 1 only. The early read
+  // of a check in c took every table that the check looks at in c-2, so no
+  // drain of those tables was proposed then and stage 2 never holds one. A
+  // block proposed three or more cycles before the check is in the RAM word
+  // that its nominal read returns. A passed check takes its block out of the
+  // stage.
+  logic       [     STAGES:1] stage_valid_r;
+  order_t     [     STAGES:1] stage_order_r;
+  word_addr_t [     STAGES:1] stage_word_r;
+  word_t      [     STAGES:1] stage_bits_r;
+  word_t                      stage_taken;
+  logic                       stage_match;
+  index_t                     stage_block;
+  logic       [MAX_ORDER-1:0] entry_hit_all;
+
+  always_comb begin
+    stage_block = check_page >> stage_order_r[1];
+    stage_match = i_check.valid && stage_valid_r[1] && order_bit(check_read, stage_order_r[1]) &&
+        (stage_block[PAGE_BITS-1:TKV_WORD_BITS_W] == stage_word_r[1]) &&
+        stage_bits_r[1][stage_block[TKV_WORD_BITS_W-1:0]];
+    stage_taken = '0;
+    if (stage_match && (stage_order_r[1] == i_check.order)) begin
+      stage_taken = word_t'(1) << stage_block[TKV_WORD_BITS_W-1:0];
+    end
+    entry_hit_all = entry_hit;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      if (stage_match && (stage_order_r[1] == order_t'(m))) begin
+        entry_hit_all[m] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[STAGES-1:1], drain_grant};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_order_r <= {stage_order_r[STAGES-1:1], drain_order};
+    stage_word_r  <= {stage_word_r[STAGES-1:1], drain_word};
+    stage_bits_r  <= {stage_bits_r[STAGES-1:2], stage_bits_r[1] & ~stage_taken, drain_bits};
+  end
 
   // Check stage registers
   logic                   check_valid_r;
   order_t                 check_order_r;
-  index_t                 check_page_r;
   logic   [MAX_ORDER-1:0] check_read_r;
+  bit_t   [MAX_ORDER-1:0] check_bit_r;
   logic   [MAX_ORDER-1:0] hit_r;
 
   always_ff @(posedge i_clk) begin
@@ -137,30 +200,8 @@ module tkv_order_table
 
   always_ff @(posedge i_clk) begin
     check_order_r <= i_check.order;
-    check_page_r  <= check_page;
-    hit_r         <= hit;
-  end
-
-  // Drain write registers
-  logic       drain_wr_r;
-  order_t     drain_order_r;
-  word_addr_t drain_word_r;
-  word_t      drain_bits_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_wr_r <= 1'b0;
-    end else begin
-      drain_wr_r <= drain_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (drain_grant) begin
-      drain_order_r <= drain_order;
-      drain_word_r  <= drain_word;
-      drain_bits_r  <= drain_bits;
-    end
+    check_bit_r   <= check_bit;
+    hit_r         <= entry_hit_all;
   end
 
   // Tables
@@ -169,10 +210,11 @@ module tkv_order_table
   logic       [MAX_ORDER-1:0] clear_write;
   logic       [MAX_ORDER-1:0] drain_write;
   logic       [MAX_ORDER-1:0] ram_empty;
-
-  index_t     [MAX_ORDER-1:0] check_index_r;
   word_addr_t [MAX_ORDER-1:0] check_word_r;
-  bit_t       [MAX_ORDER-1:0] check_bit_r;
+
+  always_ff @(posedge i_clk) begin
+    check_word_r <= check_word;
+  end
 
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_table
     localparam int unsigned DEPTH = table_depth(m);
@@ -184,30 +226,27 @@ module tkv_order_table
     logic  [ADDR_W-1:0] wr_addr;
     word_t              wr_data;
 
-    assign check_index_r[m] = check_page_r >> m;
-    assign check_word_r[m] = check_index_r[m][PAGE_BITS-1:TKV_WORD_BITS_W];
-    assign check_bit_r[m] = check_index_r[m][TKV_WORD_BITS_W-1:0];
+    // Early read or drain read
+    assign rd_en = ahead_read[m] || (drain_grant && (drain_order == order_t'(m)));
+    assign rd_addr = ahead_read[m] ? ADDR_W'(ahead_word[m]) : ADDR_W'(drain_word);
 
-    // Read in the check or drain cycle
-    assign rd_en = check_read[m] || (drain_grant && (drain_order == order_t'(m)));
-    assign rd_addr = check_read[m] ? ADDR_W'(check_word[m]) : ADDR_W'(drain_word);
-
-    // Write back in the next cycle
+    // Write back in X2, or the drain write from stage 3
     // A passed check writes only when the RAM word holds its bit. A bit found
-    // in the mark buffer was taken out of its entry instead. A write back that
-    // meets i_clear is dropped, because the RAM takes no write during a clear
-    // and the word is zeroed anyway.
+    // in the mark buffer or a drain stage was taken out there instead. A
+    // write that meets i_clear is dropped, because the RAM takes no write
+    // during a clear and the word is zeroed anyway.
     assign ram_bit[m] = rd_data[m][check_bit_r[m]];
     assign clear_write[m] = check_valid_r && (check_order_r == order_t'(m)) && ram_bit[m];
-    assign drain_write[m] = drain_wr_r && (drain_order_r == order_t'(m));
+    assign drain_write[m] = stage_valid_r[STAGES] && (stage_order_r[STAGES] == order_t'(m));
     assign wr_en = (clear_write[m] || drain_write[m]) && !i_clear;
-    assign wr_addr = clear_write[m] ? ADDR_W'(check_word_r[m]) : ADDR_W'(drain_word_r);
+    assign wr_addr = clear_write[m] ? ADDR_W'(check_word_r[m]) : ADDR_W'(stage_word_r[STAGES]);
     assign wr_data = clear_write[m] ? (rd_data[m] & ~(word_t'(1) << check_bit_r[m]))
-                                    : (rd_data[m] | drain_bits_r);
+                                    : (rd_data[m] | stage_bits_r[STAGES]);
 
     tkv_bank_ram #(
         .DEPTH   (DEPTH),
-        .WR_PORTS(1)
+        .WR_PORTS(1),
+        .LEAD    (2)
     ) u_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -253,13 +292,39 @@ module tkv_order_table
   end
 
   assign o_busy = clear_busy_r || mb_full;
-  assign o_idle = mb_empty && !drain_wr_r && !check_valid_r && !clear_busy_r && (&ram_empty);
+  assign o_idle = mb_empty && (stage_valid_r == '0) && !check_valid_r && !clear_busy_r
+      && (&ram_empty);
 
 `ifndef SYNTHESIS
+  if (MARK_RESERVE < 1) begin : g_bad_reserve
+    $error("MARK_RESERVE must be at least 1");
+  end
+
   a_no_traffic_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear || clear_busy_r) |-> !(i_mark.valid || i_check.valid))
-  else $error("mark or check during a clear");
+      (i_clear || clear_busy_r) |-> !(i_mark.valid || i_check.valid || i_ahead.valid))
+  else $error("mark, check or early read during a clear");
+
+  // Every check follows the early read of its free two cycles before
+  logic   [1:0] ahead_valid_r;
+  order_t [1:0] ahead_order_r;
+  page_t  [1:0] ahead_page_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_valid_r <= '0;
+    end else begin
+      ahead_valid_r <= {ahead_valid_r[0], i_ahead.valid};
+    end
+    ahead_order_r <= {ahead_order_r[0], i_ahead.order};
+    ahead_page_r  <= {ahead_page_r[0], i_ahead.page};
+  end
+
+  a_check_after_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_check.valid |-> (ahead_valid_r[1] && (ahead_order_r[1] == i_check.order)
+          && (ahead_page_r[1] == i_check.page)))
+  else $error("check of page %0d without the early read of its free", i_check.page);
 
   a_status_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -270,9 +335,10 @@ module tkv_order_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (clear_write & drain_write) == '0)
   else $error("check clear and drain write one table in one cycle");
 
-  // A block is in the mark buffer or set in its table, never both. We see
-  // the RAM word at every check lookup and at every drain read, and a block
-  // in both stays so until a check or the drain reads its word.
+  // A block is in the mark buffer or a drain stage, or set in its table,
+  // never both. We see the RAM word at every check lookup and at every drain
+  // write, and a block in both stays so until a check or the drain reads its
+  // word.
   a_hit_not_in_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> ((check_read_r & hit_r & ram_bit) == '0))
@@ -280,8 +346,21 @@ module tkv_order_table
 
   a_drain_not_in_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_wr_r |-> ((rd_data[drain_order_r] & drain_bits_r) == '0))
+      stage_valid_r[STAGES] |-> ((rd_data[stage_order_r[STAGES]] & stage_bits_r[STAGES]) == '0))
   else $error("drained block already set in the table");
+
+  a_stage_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stage_valid_r[1] && stage_valid_r[2] && (stage_order_r[1] == stage_order_r[2])
+          && (stage_word_r[1] == stage_word_r[2])) |-> ((stage_bits_r[1] & stage_bits_r[2]) == '0))
+  else $error("one block in two drain stages");
+
+  a_stage_two_unseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_check.valid && stage_valid_r[2]) |-> !order_bit(
+      check_read, stage_order_r[2]
+  ))
+  else $error("drain stage 2 holds a table that the check of this cycle reads");
 
   a_check_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

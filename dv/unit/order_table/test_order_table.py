@@ -20,7 +20,7 @@ PAGE_W = 20
 # Marks the table must take from a cycle in which o_busy is low, whatever
 # o_busy does after it. The bench commits that many slots ahead whenever it
 # sees o_busy low.
-MARK_RESERVE = 8
+MARK_RESERVE = 7
 
 HOT_WINDOW = 1024
 PHASES = ("mixed", "mark_storm", "check_storm", "sparse")
@@ -330,6 +330,16 @@ class Bench:
     def drive(self, slot: Slot | None, clear: bool = False) -> None:
         dut = self.dut
         dut.i_clear.value = int(clear)
+
+        # Early read of the check two cycles ahead, as the issue unit sends it
+        ahead = self.schedule[1].check if len(self.schedule) > 1 else None
+        if ahead is not None and not clear:
+            dut.i_ahead_valid.value = 1
+            dut.i_ahead_order.value = ahead[0]
+            dut.i_ahead_page.value = ahead[1]
+            self.cover["ahead"] += 1
+        else:
+            dut.i_ahead_valid.value = 0
         mark = slot.mark if slot is not None else None
         check = slot.check if slot is not None else None
 
@@ -419,6 +429,10 @@ class Bench:
         self.busy_run = self.busy_run + 1 if busy else 0
         self.busy_longest = max(self.busy_longest, self.busy_run)
         if generate and not busy:
+            # A new slot goes two cycles out at the earliest, so that its
+            # check has an early read
+            while len(self.schedule) < 2:
+                self.schedule.append(Slot())
             while len(self.schedule) < MARK_RESERVE:
                 self.schedule.append(self.traffic.next_slot())
         slot = self.schedule.popleft() if self.schedule else None
@@ -678,6 +692,7 @@ class Monitor:
                 if as_int(table.drain_grant.value) else None,
                 "head": as_int(buffer.head_r.value),
                 "clear": as_int(buffer.entry_clear.value),
+                "stage": as_int(table.stage_match.value),
             })
 
 
@@ -734,9 +749,16 @@ async def order_table_take_out_races(dut):
                 cover["drain_after_take_out"] += 1
         if now["drain"] == (order, word) and after["check"] == (order, page):
             cover["free_after_drain_read"] += 1
+        # Found in the drain stage of the cycle after the proposal
+        if now["check"] == (order, page) and now["stage"]:
+            cover["free_in_drain_stage"] += 1
+        if i >= 3 and samples[i - 3]["drain"] == (order, word) and now["check"] == (order, page):
+            cover["free_three_after_proposal"] += 1
     dut._log.info(f"cover {dict(cover)}")
     missing = [name for name in ("second_free_entry_behind_head", "drain_after_take_out",
-                                 "free_after_drain_read") if cover[name] == 0]
+                                 "free_after_drain_read", "free_in_drain_stage",
+                                 "free_three_after_proposal")
+               if cover[name] == 0]
     assert not missing, f"race timings never met: {missing}"
 
 
