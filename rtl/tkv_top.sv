@@ -53,6 +53,11 @@ module tkv_top
     output logic o_irq
 );
 
+  // Marks that can still reach the order table from a cycle in which its
+  // o_busy is low: the allocations in X2, X1 and the issue slot, and four in
+  // the issue queue, in acceptance or granted.
+  localparam int unsigned MARK_RESERVE = 7;
+
   // Issue queue between front end and issue unit
   logic                                             op_valid;
   op_t                                              op_head;
@@ -231,6 +236,7 @@ module tkv_top
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_clear      (init_clear),
+        .i_ahead      (ahead),
         .o_queue_block(queue_block[m]),
         .o_queue_count(queue_count[m]),
         .i_pop_n      (pop_n[m]),
@@ -246,12 +252,14 @@ module tkv_top
   end
 
   tkv_order_table #(
-      .NUM_PAGES(NUM_PAGES),
-      .MAX_ORDER(MAX_ORDER)
+      .NUM_PAGES   (NUM_PAGES),
+      .MAX_ORDER   (MAX_ORDER),
+      .MARK_RESERVE(MARK_RESERVE)
   ) u_order_table (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (init_clear),
+      .i_ahead       (ahead),
       .i_mark        (mark),
       .i_check       (check),
       .o_check_status(check_status),
