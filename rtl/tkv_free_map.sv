@@ -35,6 +35,9 @@ module tkv_free_map
 );
 
   localparam int unsigned NUM_BLOCKS = NUM_PAGES >> ORDER;
+  // Blocks of this order have BLOCK_W bits, and the queue, the pending
+  // buffer and the compares keep only those.
+  localparam int unsigned BLOCK_W = $clog2(NUM_PAGES) - ORDER;
   localparam int unsigned LEAF_WORDS = (NUM_BLOCKS + TKV_WORD_W - 1) / TKV_WORD_W;
   localparam int unsigned PAGE_BITS = $clog2(NUM_PAGES);
   // Summary levels up to a single top word at order 0
@@ -51,6 +54,7 @@ module tkv_free_map
   localparam int unsigned PB_HEADROOM = 5;
 
   typedef logic [LEAF_AW-1:0] waddr_t;
+  typedef logic [BLOCK_W-1:0] narrow_t;
   typedef logic [TKV_WORD_BITS_W-1:0] wbit_t;
   typedef logic [TKV_FREE_W-1:0] rest_t;
   typedef logic [$clog2(QDEPTH)-1:0] qindex_t;
@@ -176,7 +180,7 @@ module tkv_free_map
   qcount_t               queue_count;
   logic                  queue_within;
   logic                  q_app_valid;
-  block_t                q_app_block;
+  narrow_t               q_app_block;
   logic                  evict_valid;
   block_t                evict_block;
 
@@ -196,6 +200,15 @@ module tkv_free_map
   // their initial values in the first reset cycle.
   assign quiet = !i_clear && !clearing_r && i_rst_n;
 
+  // Incoming blocks at the width of the order
+  // Their upper bits are zero, and we drop them here so that every register
+  // and compare behind them is as narrow as the order allows.
+  block_t  probe_block;
+  narrow_t tail_block;
+
+  assign probe_block = block_t'(narrow_t'(i_probe_block));
+  assign tail_block  = narrow_t'(i_tail_block);
+
   // Update of this cycle
   // A pop never meets an update on one map, so the queue has room for an
   // insert exactly when it is not full.
@@ -207,7 +220,7 @@ module tkv_free_map
   always_comb begin
     upd_insert = i_upd.valid && (i_upd.kind == UPD_INSERT);
     upd_remove = i_upd.valid && (i_upd.kind == UPD_REMOVE);
-    op_block   = i_upd.block;
+    op_block   = block_t'(narrow_t'(i_upd.block));
     queue_room = (queue_count < qcount_t'(QDEPTH));
   end
 
@@ -400,7 +413,14 @@ module tkv_free_map
   );
 
   // Pending buffer and direct writes
+  narrow_t propose_narrow;
+  narrow_t exec_narrow;
+
+  assign rmw_block  = block_t'(propose_narrow);
+  assign exec_block = block_t'(exec_narrow);
+
   tkv_free_pending #(
+      .BLOCK_W      (BLOCK_W),
       .DEPTH        (PB_DEPTH),
       .HEADROOM     (PB_HEADROOM),
       .EXEC_WITH_OPS(TOP_ORDER)
@@ -410,17 +430,17 @@ module tkv_free_map
       .i_quiet         (quiet),
       .i_op_valid      (map_valid),
       .i_op_kind       (map_kind),
-      .i_op_block      (map_block),
+      .i_op_block      (narrow_t'(map_block)),
       .i_op_cached     (map_cached),
       .o_direct        (pending_direct),
       .i_propose_ok    (propose_ok && !take_start),
       .o_propose       (rmw_propose),
-      .o_propose_block (rmw_block),
+      .o_propose_block (propose_narrow),
       .i_confirm_ok    (rmw_confirm_ok),
       .o_exec_valid    (exec_valid),
       .o_exec_kind     (exec_kind),
-      .o_exec_block    (exec_block),
-      .i_probe_block   (i_probe_block),
+      .o_exec_block    (exec_narrow),
+      .i_probe_block   (narrow_t'(probe_block)),
       .o_probe_insert  (pending_probe_insert),
       .o_probe_remove  (pending_probe_remove),
       .o_insert_pending(pending_insert),
@@ -536,7 +556,7 @@ module tkv_free_map
   block_t  stage_op_block;
   word_t   stage_op_mask;
   word_t   stage_bits_op;
-  block_t  drain_block;
+  narrow_t  drain_block;
   qcount_t queue_after;
 
   always_comb begin
@@ -555,7 +575,7 @@ module tkv_free_map
     drain = (load_commit || (stage_r == S_DRAIN)) && (stage_base != '0) && !ins_stage
         && !rem_stage && !ev_stage && !ins_queue && !rem_queue && queue_room && !i_tail_valid
         && quiet;
-    drain_block = block_at(stage_word, first_set(stage_base));
+    drain_block = narrow_t'(block_at(stage_word, first_set(stage_base)));
 
     q_app_valid = drain;
     q_app_block = drain_block;
@@ -588,23 +608,35 @@ module tkv_free_map
     end
   end
 
-  tkv_free_queue u_queue (
+  narrow_t [QDEPTH-1:0] queue_narrow;
+  narrow_t              evict_narrow;
+
+  always_comb begin
+    for (int i = 0; i < QDEPTH; i++) begin
+      queue_block[i] = block_t'(queue_narrow[i]);
+    end
+    evict_block = block_t'(evict_narrow);
+  end
+
+  tkv_free_queue #(
+      .BLOCK_W(BLOCK_W)
+  ) u_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_clear),
       .i_pop_n      (i_upd.valid ? '0 : i_pop_n),
       .i_ins_valid  (ins_queue && quiet),
       .i_rem_valid  (rem_queue && quiet),
-      .i_op_block   (op_block),
+      .i_op_block   (narrow_t'(op_block)),
       .o_op_within  (queue_within),
       .i_app_valid  (q_app_valid),
       .i_app_block  (q_app_block),
       .i_tail_valid (i_tail_valid && quiet),
-      .i_tail_block (i_tail_block),
-      .o_block      (queue_block),
+      .i_tail_block (tail_block),
+      .o_block      (queue_narrow),
       .o_count      (queue_count),
       .o_evict_valid(evict_valid),
-      .o_evict_block(evict_block)
+      .o_evict_block(evict_narrow)
   );
 
   // Blocks outside the queue
@@ -631,17 +663,17 @@ module tkv_free_map
   always_comb begin
     probe_queue = 1'b0;
     for (int i = 0; i < QDEPTH; i++) begin
-      if ((qcount_t'(i) < queue_count) && (queue_block[i] == i_probe_block)) begin
+      if ((qcount_t'(i) < queue_count) && (queue_block[i] == probe_block)) begin
         probe_queue = 1'b1;
       end
     end
-    probe_stage = (stage_r != S_EMPTY) && (stage_word_r == word_of(i_probe_block)) &&
-        stage_bits_r[bit_of(i_probe_block)];
-    probe_take = load_commit && (take_word_r == word_of(i_probe_block)) &&
-        leaf_rd_data[bit_of(i_probe_block)];
+    probe_stage = (stage_r != S_EMPTY) && (stage_word_r == word_of(probe_block)) &&
+        stage_bits_r[bit_of(probe_block)];
+    probe_take = load_commit && (take_word_r == word_of(probe_block)) &&
+        leaf_rd_data[bit_of(probe_block)];
     probe_insert = pending_probe_insert;
     probe_remove = pending_probe_remove;
-    if (direct_valid_r && (direct_block_r == i_probe_block)) begin
+    if (direct_valid_r && (direct_block_r == probe_block)) begin
       probe_insert = probe_insert || (direct_kind_r == UPD_INSERT);
       probe_remove = probe_remove || (direct_kind_r == UPD_REMOVE);
     end
@@ -700,12 +732,12 @@ module tkv_free_map
     direct_kind_r <= map_kind;
     direct_block_r <= map_block;
     direct_data_r <= direct_data_nxt;
-    probe_word_r <= word_of(i_probe_block);
-    probe_bit_r <= bit_of(i_probe_block);
+    probe_word_r <= word_of(probe_block);
+    probe_bit_r <= bit_of(probe_block);
     probe_hit_r <= probe_queue || probe_stage || probe_insert;
     probe_take_r <= probe_take;
     probe_removed_r <= probe_remove;
-    probe_upd_r <= i_upd.valid && (i_upd.block == i_probe_block);
+    probe_upd_r <= i_upd.valid && (op_block == probe_block);
     probe_upd_free_r <= (i_upd.kind == UPD_INSERT);
     cache_word_r <= probe_word_r;
     cache_data_r <= (leaf_wr_en && (leaf_wr_addr == probe_word_r)) ? leaf_wr_data : leaf_rd_data;
@@ -739,10 +771,14 @@ module tkv_free_map
       i_tail_valid |-> ((qcount_t'(i_pop_n) == queue_count) && queue_room && (rest_r == '0)))
   else $error("split tail into a map that its pop does not empty");
 
+  // The upper block bits are dropped at the ports, so they must be zero
   a_block_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd.valid |-> (32'(op_block) < NUM_BLOCKS))
-  else $error("block %0d beyond the map", op_block);
+      (!i_upd.valid || (32'(i_upd.block) < NUM_BLOCKS))
+      && (!i_probe_valid || (32'(i_probe_block) < NUM_BLOCKS))
+      && (!i_tail_valid || (32'(i_tail_block) < NUM_BLOCKS))
+      && (!i_ahead.valid || (32'(i_ahead.page) < NUM_PAGES)))
+  else $error("update, probe, tail or early read beyond the map");
 
   a_no_op_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -773,12 +809,11 @@ module tkv_free_map
       i_probe_valid |-> (ahead_valid_r[1] && ((ahead_block_r[1] ^ block_t'(1)) == i_probe_block)))
   else $error("probe of block %0d without the early read of its free", i_probe_block);
 
-  a_probe_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_probe_valid || (32'(i_probe_block) < NUM_BLOCKS))
-      && (!i_tail_valid || (32'(i_tail_block) < NUM_BLOCKS))
-      && (!i_ahead.valid || (32'(i_ahead.page) < NUM_PAGES)))
-  else $error("probe, tail or early read beyond the map");
+  if (TOP_ORDER) begin : g_top_checks
+    a_top_not_probed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_probe_valid)
+    else $error("probe of the top order, which reads no early word");
+  end
 
   a_one_leaf_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -876,11 +911,11 @@ module tkv_free_map
     pending_off_stage = 1'b1;
     for (int i = 0; i < PB_DEPTH; i++) begin
       if (u_pending.valid_r[i] && (u_pending.kind_r[i] == UPD_INSERT) && (queue_count != '0)
-          && !(queue_block[qindex_t'(queue_count-1'b1)] < u_pending.block_r[i])) begin
+          && !(queue_block[qindex_t'(queue_count-1'b1)] < block_t'(u_pending.block_r[i]))) begin
         pending_above = 1'b0;
       end
       if (u_pending.valid_r[i] && (stage_r != S_EMPTY) && (word_of(
-              u_pending.block_r[i]
+              block_t'(u_pending.block_r[i])
           ) == stage_word_r)) begin
         pending_off_stage = 1'b0;
       end

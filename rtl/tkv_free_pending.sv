@@ -9,60 +9,63 @@
 // confirms it, or the proposal is dropped. Up to two entries are in flight,
 // and they stay in the buffer until they start. Unless EXEC_WITH_OPS is set,
 // the confirmation never comes in a cycle with a new operation, so a start
-// does not wait for the cancel compare.
+// does not wait for the cancel compare. Blocks are BLOCK_W bits wide.
 module tkv_free_pending
   import tkv_pkg::*;
 #(
+    parameter int unsigned BLOCK_W       = TKV_PAGE_W,
     parameter int unsigned DEPTH         = 8,
     parameter int unsigned HEADROOM      = 5,
     // A start may share its cycle with a new operation
     parameter bit          EXEC_WITH_OPS = 1'b0
 ) (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  logic   i_quiet,
-    input  logic   i_op_valid,
-    input  upd_e   i_op_kind,
-    input  block_t i_op_block,
-    input  logic   i_op_cached,
-    output logic   o_direct,
-    input  logic   i_propose_ok,
-    output logic   o_propose,
-    output block_t o_propose_block,
-    input  logic   i_confirm_ok,
-    output logic   o_exec_valid,
-    output upd_e   o_exec_kind,
-    output block_t o_exec_block,
-    input  block_t i_probe_block,
-    output logic   o_probe_insert,
-    output logic   o_probe_remove,
-    output logic   o_insert_pending,
-    output logic   o_empty,
-    output logic   o_high
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_quiet,
+    input logic i_op_valid,
+    input upd_e i_op_kind,
+    input logic [BLOCK_W-1:0] i_op_block,
+    input logic i_op_cached,
+    output logic o_direct,
+    input logic i_propose_ok,
+    output logic o_propose,
+    output logic [BLOCK_W-1:0] o_propose_block,
+    input logic i_confirm_ok,
+    output logic o_exec_valid,
+    output upd_e o_exec_kind,
+    output logic [BLOCK_W-1:0] o_exec_block,
+    input logic [BLOCK_W-1:0] i_probe_block,
+    output logic o_probe_insert,
+    output logic o_probe_remove,
+    output logic o_insert_pending,
+    output logic o_empty,
+    output logic o_high
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
+  typedef logic [BLOCK_W-1:0] pblock_t;
+
   typedef logic [COUNT_W-1:0] pb_count_t;
 
-  logic   [DEPTH-1:0] valid_r;
-  logic   [DEPTH-1:0] valid_nxt;
-  upd_e   [DEPTH-1:0] kind_r;
-  upd_e   [DEPTH-1:0] kind_nxt;
-  block_t [DEPTH-1:0] block_r;
-  block_t [DEPTH-1:0] block_nxt;
+  logic    [DEPTH-1:0] valid_r;
+  logic    [DEPTH-1:0] valid_nxt;
+  upd_e    [DEPTH-1:0] kind_r;
+  upd_e    [DEPTH-1:0] kind_nxt;
+  pblock_t [DEPTH-1:0] block_r;
+  pblock_t [DEPTH-1:0] block_nxt;
 
-  logic               exec_valid_r;
-  upd_e               exec_kind_r;
-  upd_e               exec_kind_nxt;
-  block_t             exec_block_r;
-  block_t             exec_block_nxt;
+  logic                exec_valid_r;
+  upd_e                exec_kind_r;
+  upd_e                exec_kind_nxt;
+  pblock_t             exec_block_r;
+  pblock_t             exec_block_nxt;
 
   // Cancel, direct or enqueue
-  logic   [DEPTH-1:0] cancel_hit;
-  logic   [DEPTH-1:0] free_slot;
-  logic               cancel;
-  logic               enqueue;
+  logic    [DEPTH-1:0] cancel_hit;
+  logic    [DEPTH-1:0] free_slot;
+  logic                cancel;
+  logic                enqueue;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

@@ -6,42 +6,49 @@
 // insert or remove, ahead of the pop of the same cycle. A split tail comes
 // with a pop that empties the queue, so it is written straight into the first
 // entry. An insert into a full queue pushes the last entry out on
-// o_evict_block.
+// o_evict_block. Blocks are BLOCK_W bits wide, the block number width of the
+// map's own order.
 module tkv_free_queue
   import tkv_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_clear,
-    input  count_t                        i_pop_n,
-    input  logic                          i_ins_valid,
-    input  logic                          i_rem_valid,
-    input  block_t                        i_op_block,
-    output logic                          o_op_within,
-    input  logic                          i_app_valid,
-    input  block_t                        i_app_block,
-    input  logic                          i_tail_valid,
-    input  block_t                        i_tail_block,
-    output block_t  [TKV_QUEUE_DEPTH-1:0] o_block,
-    output qcount_t                       o_count,
-    output logic                          o_evict_valid,
-    output block_t                        o_evict_block
+#(
+    parameter int unsigned BLOCK_W = TKV_PAGE_W
+) (
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_clear,
+    input  count_t                                     i_pop_n,
+    input  logic                                       i_ins_valid,
+    input  logic                                       i_rem_valid,
+    input  logic    [        BLOCK_W-1:0]              i_op_block,
+    output logic                                       o_op_within,
+    input  logic                                       i_app_valid,
+    input  logic    [        BLOCK_W-1:0]              i_app_block,
+    input  logic                                       i_tail_valid,
+    input  logic    [        BLOCK_W-1:0]              i_tail_block,
+    output logic    [TKV_QUEUE_DEPTH-1:0][BLOCK_W-1:0] o_block,
+    output qcount_t                                    o_count,
+    output logic                                       o_evict_valid,
+    output logic    [        BLOCK_W-1:0]              o_evict_block
 );
 
   localparam int unsigned DEPTH = TKV_QUEUE_DEPTH;
   localparam int unsigned SHIFT_STEPS = $clog2(DEPTH);
 
-  typedef block_t [DEPTH-1:0] entries_t;
+  typedef logic [BLOCK_W-1:0] qblock_t;
+  typedef qblock_t [DEPTH-1:0] entries_t;
 
   entries_t             entry_r;
   entries_t             entry_nxt;
   qcount_t              count_r;
   qcount_t              count_nxt;
+
+  // Valid entries as a thermometer, registered with the count
   logic     [DEPTH-1:0] valid;
+  logic     [DEPTH-1:0] valid_nxt;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      valid[i] = qcount_t'(i) < count_r;
+      valid_nxt[i] = qcount_t'(i) < count_nxt;
     end
   end
 
@@ -138,8 +145,10 @@ module tkv_free_queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      valid   <= '0;
     end else begin
       count_r <= count_nxt;
+      valid   <= valid_nxt;
     end
   end
 
@@ -170,6 +179,11 @@ module tkv_free_queue
   a_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sorted)
   else $error("free queue out of order");
+
+  a_valid_thermometer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (DEPTH + 1)'(valid) == ((DEPTH + 1)'(1) << count_r) - 1'b1)
+  else $error("valid mask does not match the count");
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= qcount_t'(DEPTH))

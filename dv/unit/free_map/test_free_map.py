@@ -646,8 +646,10 @@ def pending_insert(harness, block):
     valid = int(pending.valid_r.value)
     blocks = int(pending.block_r.value)
     kinds = int(pending.kind_r.value)
+    pages, order, _ = MAPS[harness.prefix]
+    width = pages.bit_length() - 1 - order
     for i in range(8):
-        if (valid >> i) & 1 and (blocks >> (BLOCK_W * i)) & ((1 << BLOCK_W) - 1) == block and not (kinds >> i) & 1:
+        if (valid >> i) & 1 and (blocks >> (width * i)) & ((1 << width) - 1) == block and not (kinds >> i) & 1:
             return True
     return False
 
