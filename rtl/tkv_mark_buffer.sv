@@ -5,8 +5,9 @@
 // marks that are not written yet, and a passed check takes its block out of
 // the entry. The head entry drains one table word per cycle: the word of its
 // lowest remaining block, with every block of the entry in that word merged
-// into one read-modify-write. The drained blocks are those left after the
-// take-out of the same cycle, so a drain may carry no block at all.
+// into one read-modify-write. The caller never grants a drain to a table that
+// a check reads in the same cycle, so no block is drained and taken out at
+// once.
 module tkv_mark_buffer
   import tkv_pkg::*;
 #(
@@ -40,30 +41,17 @@ module tkv_mark_buffer
 );
 
   localparam int unsigned SLOTS = TKV_BATCH_MAX;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
 
   typedef logic [PAGE_BITS-1:0] index_t;
   typedef logic [SLOTS-1:0] slots_t;
-  typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
-  typedef logic [PTR_W-1:0] ptr_t;
+  // Head and tail are one-hot rings over the entries
+  typedef logic [DEPTH-1:0] ring_t;
   typedef logic [FILL_W-1:0] fill_t;
 
-  function automatic ptr_t ptr_next(ptr_t ptr);
-    return (ptr == ptr_t'(DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  function automatic slot_t lowest_slot(slots_t bits);
-    slot_t slot;
-    slot = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        slot = slot_t'(i);
-      end
-    end
-    return slot;
+  function automatic ring_t ring_next(ring_t ring);
+    return {ring[DEPTH-2:0], ring[DEPTH-1]};
   endfunction
 
   // Entries
@@ -73,10 +61,10 @@ module tkv_mark_buffer
   order_t [DEPTH-1:0]            order_nxt;
   index_t [DEPTH-1:0][SLOTS-1:0] block_r;
   index_t [DEPTH-1:0][SLOTS-1:0] block_nxt;
-  ptr_t                          head_r;
-  ptr_t                          head_nxt;
-  ptr_t                          tail_r;
-  ptr_t                          tail_nxt;
+  ring_t                         head_r;
+  ring_t                         head_nxt;
+  ring_t                         tail_r;
+  ring_t                         tail_nxt;
   fill_t                         fill_r;
   fill_t                         fill_nxt;
   logic                          full_r;
@@ -132,15 +120,37 @@ module tkv_mark_buffer
   end
 
   // Drain of the head entry
+  // The head entry is an AND-OR over the ring, and its lowest block a one-hot
+  // select by the mask AND its two's complement.
   slots_t                 head_mask;
+  slots_t                 head_clear;
+  order_t                 head_order;
   index_t     [SLOTS-1:0] head_block;
+  slots_t                 lowest;
   word_addr_t             drain_word;
   slots_t                 same_word;
   slots_t                 drained;
 
-  assign head_mask  = mask_r[head_r];
-  assign head_block = block_r[head_r];
-  assign drain_word = head_block[lowest_slot(head_mask)][PAGE_BITS-1:TKV_WORD_BITS_W];
+  always_comb begin
+    head_mask  = '0;
+    head_clear = '0;
+    head_order = '0;
+    head_block = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      head_mask  = head_mask | (mask_r[e] & {SLOTS{head_r[e]}});
+      head_clear = head_clear | (entry_clear[e] & {SLOTS{head_r[e]}});
+      head_order = head_order | (order_r[e] & {TKV_ORDER_W{head_r[e]}});
+      for (int i = 0; i < SLOTS; i++) begin
+        head_block[i] = head_block[i] | (block_r[e][i] & {PAGE_BITS{head_r[e]}});
+      end
+    end
+    lowest = head_mask & (~head_mask + 1'b1);
+    drain_word = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      drain_word = drain_word
+          | (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] & {WORD_ADDR_W{lowest[i]}});
+    end
+  end
 
   // Each block's bit is decoded as two 3-bit halves, which costs far less
   // than a 64-bit shift per block.
@@ -149,10 +159,9 @@ module tkv_mark_buffer
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      same_word[i] = head_mask[i] && !entry_clear[head_r][i]
-          && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == drain_word);
-      bit_high[i] = 8'(same_word[i]) << head_block[i][TKV_WORD_BITS_W-1:3];
-      bit_low[i] = 8'(1) << head_block[i][2:0];
+      same_word[i] = head_mask[i] && (head_block[i][PAGE_BITS-1:TKV_WORD_BITS_W] == drain_word);
+      bit_high[i]  = 8'(same_word[i]) << head_block[i][TKV_WORD_BITS_W-1:3];
+      bit_low[i]   = 8'(1) << head_block[i][2:0];
     end
     for (int b = 0; b < TKV_WORD_W; b++) begin
       o_drain_bits[b] = 1'b0;
@@ -163,7 +172,7 @@ module tkv_mark_buffer
   end
 
   assign o_drain_valid = (fill_r != '0) && (head_mask != '0);
-  assign o_drain_order = order_r[head_r];
+  assign o_drain_order = head_order;
   assign o_drain_word  = drain_word;
   assign drained       = (o_drain_valid && i_drain_grant) ? same_word : '0;
 
@@ -177,32 +186,33 @@ module tkv_mark_buffer
     block_nxt = block_r;
 
     for (int e = 0; e < DEPTH; e++) begin
-      mask_nxt[e] = mask_r[e] & ~entry_clear[e];
+      mask_nxt[e] = mask_r[e] & ~entry_clear[e] & ~(drained &{SLOTS{head_r[e]}});
     end
-    mask_nxt[head_r] = mask_nxt[head_r] & ~drained;
 
     // The pop looks at the head before this cycle's push. A push lands on the
     // head only when the buffer is empty, and then nothing pops, so this keeps
     // the incoming mark off the path to the pointers and the fill count.
-    pop = (fill_r != '0) && (mask_nxt[head_r] == '0);
+    pop  = (fill_r != '0) && ((head_mask & ~head_clear & ~drained) == '0);
 
     // A mark emptied by the check of its own cycle still takes an entry, which
     // keeps the lookup off the fill count. The empty entry leaves at the head.
     push = i_mark.valid && (|i_mark.mask);
-    if (push) begin
-      mask_nxt[tail_r]  = i_mark.mask & ~mark_clear;
-      order_nxt[tail_r] = i_mark.order;
-      block_nxt[tail_r] = mark_block;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (push && tail_r[e]) begin
+        mask_nxt[e]  = i_mark.mask & ~mark_clear;
+        order_nxt[e] = i_mark.order;
+        block_nxt[e] = mark_block;
+      end
     end
 
-    head_nxt = pop ? ptr_next(head_r) : head_r;
-    tail_nxt = push ? ptr_next(tail_r) : tail_r;
+    head_nxt = pop ? ring_next(head_r) : head_r;
+    tail_nxt = push ? ring_next(tail_r) : tail_r;
     fill_nxt = fill_r + fill_t'(push) - fill_t'(pop);
 
     if (i_clear) begin
       mask_nxt = '0;
-      head_nxt = '0;
-      tail_nxt = '0;
+      head_nxt = ring_t'(1);
+      tail_nxt = ring_t'(1);
       fill_nxt = '0;
     end
   end
@@ -210,8 +220,8 @@ module tkv_mark_buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '0;
-      head_r <= '0;
-      tail_r <= '0;
+      head_r <= ring_t'(1);
+      tail_r <= ring_t'(1);
       fill_r <= '0;
       full_r <= 1'b0;
     end else begin
@@ -245,8 +255,12 @@ module tkv_mark_buffer
   else $error("mark bits outside the valid entries");
 
   a_drain_not_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & entry_clear[head_r]) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & head_clear) == '0)
   else $error("a drained block was also taken by a check");
+
+  a_rings_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(head_r) && $onehot(tail_r))
+  else $error("mark buffer head or tail ring not one-hot");
 
   a_drain_in_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drained & ~head_mask) == '0)

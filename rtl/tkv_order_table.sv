@@ -125,13 +125,17 @@ module tkv_order_table
   // proposed only to a table that no early read takes in this cycle. The
   // drain is read with the nominal cycle two cycles later and written in the
   // cycle after, when no check can write back to that table, because such a
-  // check would have read it in this cycle.
+  // check would have read it in this cycle. A drain also skips a table that a
+  // check of this cycle looks at, so that no block is drained and taken out of
+  // its entry in one cycle. That check had its early read two cycles before,
+  // which costs the drain one cycle more behind a lone free and nothing under
+  // back-to-back frees.
   logic [MAX_ORDER-1:0] ram_busy;
   logic                 clear_busy_r;
+  logic                 drain_blocked;
 
-  assign drain_grant = drain_valid && !order_bit(
-      ahead_read, drain_order
-  ) && !i_clear && !clear_busy_r;
+  assign drain_blocked = order_bit(ahead_read, drain_order) || order_bit(check_read, drain_order);
+  assign drain_grant   = drain_valid && !drain_blocked && !i_clear && !clear_busy_r;
 
   // Drain stages
   // A drain proposed in p sits in stage 1 in p+1, stage 2 in p+2 and stage 3

@@ -690,7 +690,8 @@ class Monitor:
                 if as_int(dut.i_check_valid.value) else None,
                 "drain": (as_int(table.drain_order.value), as_int(table.drain_word.value))
                 if as_int(table.drain_grant.value) else None,
-                "head": as_int(buffer.head_r.value),
+                # The head is a one-hot ring
+                "head": as_int(buffer.head_r.value).bit_length() - 1,
                 "clear": as_int(buffer.entry_clear.value),
                 "stage": as_int(table.stage_match.value),
             })
