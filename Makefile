@@ -89,14 +89,31 @@ $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 	TMPDIR=/tmp $(HIER_FLOW) synth
 	$(HIER_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier_table.tcl RUN_LOG_NAME_STEM=hier_table
 
+# The full size timed after global placement and the resizer step, which
+# buffers the high-fanout nets that synthesis leaves bare. It shares the
+# synthesis of synth-default and runs on one core.
+RESIZED_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=default \
+  NUM_CORES=1 $(PARAMS_default)
+
+.PHONY: synth-resized-default
+
+synth-resized-default:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(RESIZED_FLOW) 3_4_place_resized
+	$(RESIZED_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=resized_report \
+	  TKV_REPORT_STAGE=resized
+
 # Synthesis and timing of one unit alone, with the same config and SDC. The
-# free map runs at its order-0 size of the pnr build, and the walker at the
-# deepest summary of the full size.
-SYNTH_UNITS := tkv_issue tkv_split_engine tkv_free_queue tkv_free_map tkv_coalesce \
-  tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots tkv_regs
+# free map, its queue and its pending buffer run at their order-0 size of the
+# pnr build, and the walker at the deepest summary of the full size.
+SYNTH_UNITS := tkv_issue tkv_split_engine tkv_free_queue tkv_free_pending tkv_free_map \
+  tkv_coalesce tkv_frontend tkv_order_table tkv_mark_buffer tkv_refill_walker tkv_rsp_slots \
+  tkv_regs
 UNIT_PARAMS_tkv_issue := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_split_engine := NUM_PAGES 1048576 MAX_ORDER 10
-UNIT_PARAMS_tkv_free_queue :=
+UNIT_PARAMS_tkv_free_queue := BLOCK_W 14
+UNIT_PARAMS_tkv_free_pending := BLOCK_W 14
 UNIT_PARAMS_tkv_free_map := NUM_PAGES 16384 MAX_ORDER 10 ORDER 0
 UNIT_PARAMS_tkv_coalesce := NUM_PAGES 1048576 MAX_ORDER 10
 UNIT_PARAMS_tkv_frontend := NUM_PAGES 1048576 MAX_ORDER 10 NUM_STREAMS 8

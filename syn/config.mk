@@ -47,3 +47,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Adders are mapped by abc
 export ADDER_MAP_FILE =
+
+# Floorplan and placement, used only by the resized timing run of the full
+# size. The 520 macros take about 241,000 um^2 with their halos. The floorplan
+# removes the synthesis buffers instead of repairing timing, and global
+# placement runs without its timing and routability passes, which keeps a run
+# of about 300,000 cells on one core within reach.
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export REMOVE_ABC_BUFFERS ?= 1
+export GPL_TIMING_DRIVEN ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 0

@@ -1,7 +1,15 @@
 # Post-synthesis figures of one build or unit (openroad, through the flow's run target)
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+# The resized stage is timed with placement parasitics, after the resizer has
+# buffered the high-fanout nets
+set resized [expr {[env_var_or_empty TKV_REPORT_STAGE] eq "resized"}]
+if {$resized} {
+  load_design 3_4_place_resized.odb 2_floorplan.sdc
+  estimate_parasitics -placement
+} else {
+  load_design 1_2_yosys.v 1_synth.sdc
+}
 
 set worst_count 10
 set stat_file $::env(REPORTS_DIR)/synth_stat.txt
@@ -51,6 +59,9 @@ if {$area eq ""} {
 puts ""
 puts "Build $::env(FLOW_VARIANT) ([env_var_or_empty VERILOG_TOP_PARAMS])"
 puts [format "%-12s %s" Cells $cells]
+if {$resized} {
+  puts [format "%-12s %s" "Placed cells" [sta::network_leaf_instance_count]]
+}
 puts [format "%-12s %s (%s)" Macros $macros [join $macro_types ", "]]
 puts [format "%-12s %s um^2" Area $area]
 puts [format "%-12s %s" Flops $flops]
