@@ -352,9 +352,9 @@ Cycle                 Grouped file, read presented in ``t``
 
 Writes go through one central register of address, data and enable, and
 reach the macros one cycle after they are presented. After that register a
-write carries no logic, so the resizer can buffer its nets to all the
-macros. If the buffered figure shows these nets failing, the register is
-copied per group like the read address.
+write carries only the row compare of each macro's write enable, so the
+resizer can buffer its nets to all the macros. If the buffered figure shows
+these nets failing, the register is copied per group like the read address.
 
 A read presented in ``t`` therefore finds in the macro every write presented
 up to ``t-1``. The writes of ``t``, ``t+1`` and ``t+2`` are forwarded. The
@@ -409,12 +409,16 @@ The floorplan step only sizes gates and removes buffers
      NUM_PAGES=1048576 MAX_ORDER=10 NUM_STREAMS=8 3_4_place_resized
 
 and timed from ``3_4_place_resized.odb`` after ``estimate_parasitics
--placement``, at the same corner and SDC as ``make synth-default``. A make
-target (``synth-resized-default``) wraps both and writes the same table as
-``syn/report.tcl``. ``syn/config.mk`` has no floorplan settings yet
-(``CORE_UTILIZATION``, ``PLACE_DENSITY``), and the floorplan, macro
-placement of 520 macros and global placement of the full size have not been
-run here, so their run time is not known.
+-placement``, at the same corner and SDC as ``make synth-default``. The make
+target ``synth-resized-default`` wraps both and writes the same table as
+``syn/report.tcl``, with the placed cell count added. ``syn/config.mk`` sets
+``CORE_UTILIZATION`` 40 and ``PLACE_DENSITY`` 0.55 for it, because the 520
+macros take about 241,000 um2 with their halos. To keep a run of about
+300,000 cells on one core short, the floorplan removes the synthesis
+buffers (``REMOVE_ABC_BUFFERS``) instead of repairing timing, and global
+placement runs without its timing-driven and routability-driven passes. The
+figure therefore shows buffered nets on unsized gates. The reset stays a
+false path as before placement, so that both tables time the same paths.
 
 Cost in cycles
 ^^^^^^^^^^^^^^
@@ -585,7 +589,9 @@ and two in flight on one word chain through the RAM's forwarding.
 
 The walker also keeps up to two takes in flight and moves its level-1 cursor
 when it proposes. The insert check runs at the proposal and again in ``T``
-against every bitmap insert since the proposal. A dropped take drops the
+against every insert since the proposal, wherever it goes, because that
+keeps the compare off the placement of the update. Evictions need no check,
+because the walker is dropped while the queue is full. A dropped take drops the
 younger one in flight and restarts the walker from the top, as a speculative
 take that is not loaded does. The summary reads keep ``LEAD`` 0, so the
 walk down is unchanged and only the first take of a walk lands two cycles
@@ -625,7 +631,8 @@ The map checks each of these with an assertion.
 3. An insert is of a block that is not free, and a remove of a block that is.
 4. No micro-op and no ``i_ahead`` arrives during a clear.
 5. A probe in cycle ``c`` follows an ``i_ahead`` in ``c-2`` of the same
-   page and order. An ``i_ahead`` may come without a probe.
+   page and order. An ``i_ahead`` may come without a probe. The top order
+   reads no early word and is never probed.
 
 An update whose word was not probed two cycles earlier is still correct, but
 it waits in the pending buffer. After reset the map must be cleared before
@@ -665,7 +672,9 @@ is both queued and staged, that no pending operation touches the staged word,
 and that a probed block is never both set in the bitmap and queued or staged.
 The bitmap itself is only seen through probe reads, so a block found there
 is also checked to lie above the last queue entry. ``a_probe_after_ahead``
-checks rule 5, and ``a_one_leaf_writer`` also covers confirmed proposals.
+and ``a_top_not_probed`` check rule 5, ``a_block_range`` checks that the
+upper bits of every incoming block are zero, and ``a_one_leaf_writer`` also
+covers confirmed proposals.
 
 Refill walker and summary levels
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -733,18 +742,19 @@ and the queue.
 Layout                                   Free map test         Walker test
                                          (2^14 / 2^20 pages)   (2^14 / 2^20)
 =======================================  ====================  ===============
-One block in each leaf word              20 / 21               19 / 20
+One block in each leaf word              22 / 23               19 / 20
 One block in each level-1 word           not run (4 words)     22 (a) / 35
-                                         / 36
-16 blocks in one leaf word               19 at 2^12 (dense)    19 / 20
+                                         / 38
+16 blocks in one leaf word               21 at 2^12 (dense)    19 / 20
 =======================================  ====================  ===============
 
 (a) 2^14 pages have only four level-1 words at order 0, so this run has four
 blocks one per level-1 word followed by 12 one per leaf word.
 
-These figures were measured before the leaf reads went to ``LEAD`` 2. We
-expect every one of them to grow by two cycles, the later first take, and
-both tests measure them again after the change. With one block per leaf word
+The free map column is measured with the leaf at ``LEAD`` 2, and every
+figure is two cycles above the one before the change, the later first take.
+The walker testbench models a leaf port without the lead, so its column is
+unchanged and shows the walker alone. With one block per leaf word
 the walker takes one word per cycle, and the rest is the walk down from the
 top. With one block per level-1 word every
 block costs a walker read and a change read of level 1, and both use the one
@@ -773,21 +783,29 @@ staged and taken word registers with them. The ports keep ``block_t``.
 ``o_queue_block`` is zero-extended, and ``a_block_range`` checks that the
 upper bits of every incoming block are zero before they are dropped.
 
-``make synth-unit-tkv_free_queue`` gives 6,390 cells for 20-bit blocks. The
-same target, run on a scratch copy with ``block_t`` set to 14 and to 9 bits,
-gives 4,643 and 3,117 cells, which is about 300 cells per bit on top of
-about 450. For the widths 14 down to 5 of the 2^14-page build we expect about
-33,000 cells for the ten queues, and for 20 down to 11 at 2^20 pages about
-51,000. The pending buffer has no unit target yet, so we added
-``tkv_free_pending`` to the unit targets of the scratch copies. It gives
-1,988 cells at 20 bits and 1,500 at 14, about 80 cells per bit on top of
-about 370, which puts the ten buffers at about 11,400 cells at 2^14 pages
-and 16,200 at 2^20, before the in-flight marks add a little. The build adds
-``synth-unit-tkv_free_pending`` to the Makefile. The queue's valid mask
-also becomes a registered thermometer, updated with the count, in place of
-16 compares of the count. The queue keeps its behaviour and its timing (the
-unit run has 1,273 ps of slack between registers), because narrowing only
-shortens its compares.
+Before the change ``make synth-unit-tkv_free_queue`` gave 6,390 cells for
+20-bit blocks, and scratch runs with ``block_t`` set to 14 and to 9 bits gave
+4,643 and 3,117 cells, about 300 cells per bit on top of about 450. The
+pending buffer gave 1,988 cells at 20 bits and 1,500 at 14, about 80 cells
+per bit on top of about 370. This puts the ten queues at about 33,000 cells
+for the widths 14 down to 5 of the 2^14-page build and about 51,000 for 20
+down to 11 at 2^20 pages, and the ten pending buffers at about 11,400 and
+16,200. The queue's valid mask is now a registered thermometer, updated with
+the count, in place of 16 compares of the count.
+
+The unit targets now run both at the 14 bits of order 0 at 2^14 pages.
+
+================================  =====  =====  ==============================
+Target                            Cells  Flops  Worst slack (ps): reg to reg,
+                                                in to reg, reg to out, in to
+                                                out
+================================  =====  =====  ==============================
+``synth-unit-tkv_free_queue``     4,676  244    1,267.8, 900.4, 896.0, 480.1
+``synth-unit-tkv_free_pending``   1,666  160    1,257.3, 881.5, 799.6, 423.8
+================================  =====  =====  ==============================
+
+The queue keeps its behaviour and its timing, and the pending buffer's in
+flight marks add about 170 cells to the estimate.
 
 Order table (``tkv_order_table``, ``tkv_mark_buffer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -823,8 +841,8 @@ The mark buffer is a FIFO of ``MARK_RESERVE + 2`` entries. Its head drains
 one table word per cycle: the word of its lowest remaining block, with
 every block of the entry in that word merged into one read-modify-write. A
 drain is proposed in cycle ``p`` only to a table that no early check read
-takes in ``p``. Its blocks leave the entry in ``p``, after the take-out of
-a check of that cycle, and move into the drain stages, which hold the order,
+takes in ``p`` and no check of ``p`` looks at. Its blocks leave the entry in
+``p`` and move into the drain stages, which hold the order,
 the word and the 64 bits in the cycles ``p+1``, ``p+2`` and ``p+3``. The
 table reads the word with nominal cycle ``p+2`` and writes it in ``p+3``,
 OR'ed with the bits of the last stage. No check's write-back meets that
@@ -833,12 +851,15 @@ and blocked the proposal.
 Since blocks leave the entry at the proposal, one-word marks still drain one
 per cycle and the next entry is proposed in the cycle after.
 
-A check in X1 looks up the stages of ``p+1`` and ``p+2`` like entries: the word of the
-stage's order is compared with the stage word and the bit tested. A block
-proposed in the check's own cycle is still found in its entry, one proposed
-one or two cycles earlier in a drain stage, and one proposed three or more
-cycles earlier in the RAM, whose nominal read sees the drain write of that
-cycle. A block is thus in exactly one of the three places at every check.
+A check in X1 looks up the stage of ``p+1`` like an entry: the word of the
+stage's order is compared with the stage word and the bit tested. The stage
+of ``p+2`` needs no lookup. The check's early read took every table that the
+check looks at two cycles before, so no drain of those tables was proposed
+in that cycle, and ``a_stage_two_unseen`` checks this. A block proposed in
+the check's own cycle is still found in its entry, one proposed one cycle
+earlier in the drain stage, and one proposed three or more cycles earlier in
+the RAM, whose nominal read sees the drain write of that cycle. A block is
+thus in exactly one of the three places at every check.
 
 ``o_busy`` is registered and rises once more than two entries will be in
 use. If it is low in cycle ``t``, the table takes the marks of cycle ``t``
@@ -864,17 +885,22 @@ the cycle of the event.
 * A passed check takes its block out of the entry or drain stage in which it
   finds it, in its own cycle, so a second free of the same block in the next
   cycle no longer finds it there and answers NOT_ALLOCATED.
-* A proposal reads the entry's mask after that take-out, and a drain stage
-  writes its bits after the take-out of the same cycle, so a drain never
-  writes a freed block back.
+* No drain is proposed to a table that a check of the same cycle looks at,
+  and a drain stage writes its bits after the take-out of the same cycle, so
+  a drain never writes a freed block back. The check had its early read two
+  cycles before, so this costs a lone free one more cycle of the drain and
+  back-to-back frees nothing. Masking the proposal with the take-out instead
+  put the check lookup in front of the drain bits and made the mark buffer
+  larger (``make synth-unit-tkv_mark_buffer``, 22,802 cells against 21,727)
+  and left 42 ps of slack from the check to the drain bits.
 * A block proposed three cycles before a check is found only in the RAM,
   where the forwarding already shows the drain's write, and the check clears
   the RAM bit.
 
 The unit test ``order_table_take_out_races`` sweeps the cycle of the first
 free over the drain of a two-entry buffer so that each of these timings
-occurs, with the first free in the proposal cycle, one and two cycles after
-it and three cycles after it, and counts them. The assertions
+occurs, with the first free in the proposal cycle, one cycle after it and
+three cycles after it, and counts them. The assertions
 ``a_hit_not_in_ram`` and ``a_drain_not_in_ram`` check that no block is in
 the mark buffer or a drain stage and set in its table at once. They compare
 the RAM word with the buffer and the stages at every check lookup and every
@@ -908,27 +934,31 @@ Port                Stage  Meaning
 Mark buffer area
 ^^^^^^^^^^^^^^^^
 
-``make synth-unit-tkv_mark_buffer`` (2^14 pages) gives 21,375 cells with
-2,453 flops. Most of it is the entries themselves: 160 block slots of 14
-bits, the load multiplexer in front of each stored bit (an ``AND3`` and an
-``AO21`` per bit in the netlist), the 160 block compares of the check lookup
-and the buffers that spread the check page and the mark to them. The lookup
-needs every slot in parallel, so these stay. Each entry costs about 2,100
-cells, and every mark that the front end's count takes off ``MARK_RESERVE``
-removes one. The smaller cuts keep the behaviour and the timing:
+Before the rework ``make synth-unit-tkv_mark_buffer`` (2^14 pages) gave
+21,375 cells with 2,453 flops. Most of it is the entries themselves: 160
+block slots of 14 bits, the load multiplexer in front of each stored bit (an
+``AND3`` and an ``AO21`` per bit in the netlist), the 160 block compares of
+the check lookup and the buffers that spread the check page and the mark to
+them. The lookup needs every slot in parallel, so these stay. Each entry
+costs about 2,100 cells, and every mark that the front end's count takes off
+``MARK_RESERVE`` removes one. The rework made these cuts, which keep the
+behaviour:
 
-* The head and tail pointers become one-hot rings of ``MARK_RESERVE + 2``
+* The head and tail pointers are one-hot rings of ``MARK_RESERVE + 2``
   bits. The tail bit enables the entry load and the head bit selects the
   head's blocks and mask through an AND-OR, in place of the binary pointer
   compares of every entry and the 10-to-1 multiplexer of 224 bits.
 * The lowest remaining block of the head is picked with a one-hot select
   (the mask AND its two's complement), in place of a priority encoder and a
   16-to-1 multiplexer of word addresses.
-* The drain stages replace the old drain registers and add two more stages
-  of order, word and 64 bits, about 160 flops, with two word compares for
-  the lookup.
+* The drain stages of the order table replace the old drain registers.
 
-We expect these to save a few percent of the unit, which is not yet measured.
+With them and the reserve of seven the same target gives 21,727 cells with
+2,465 flops. Going from ten entries to nine should have saved about 2,100
+cells, so the rings and the one-hot pick cost about 2,400 cells more than
+the pointer compares and multiplexers they replaced. Binary pointers are
+likely the smaller choice, but that has not been synthesized. The timing
+has at least 103 ps of slack in every path group.
 
 Split engine (``tkv_split_plan``, ``tkv_split_engine``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

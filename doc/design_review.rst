@@ -367,7 +367,8 @@ Fourth review
      - Frees pass through the slot. Only the free moving into the slot, or a
        free in the slot that the registers show can fire next, presents its
        early read. A free behind the slot presents nothing.
-     - ``test_free_behind_waiting_batch``
+     - ``test_free_behind_waiting_batch``, free map unit test (early reads
+       that no probe follows)
    * - U2
      - Frees on six streams in every cycle starve the mark drain, because
        every check reads order table 0 early and a drain is proposed only in

@@ -134,7 +134,7 @@ requests accepted before it, which covers its own response slots and the
 claims of those requests. The sum runs over the orders ``e`` at which it
 waits, at most the orders from its own up, each counted once: ``W_e`` is
 ``R``, the refill time of 16 blocks at that order for the pool's layout
-(``architecture.rst``, refill walker, for example 21 cycles at 2^20 pages
+(``architecture.rst``, refill walker, for example 23 cycles at 2^20 pages
 with one free block in every leaf word), when it waits for a refill there,
 and 16 when it waits for the free map of that order to drain. ``t`` is 1
 when it waits for the order table, whose mark buffer of at most 9 entries
