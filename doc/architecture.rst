@@ -419,6 +419,9 @@ buffers (``REMOVE_ABC_BUFFERS``) instead of repairing timing, and global
 placement runs without its timing-driven and routability-driven passes. The
 figure therefore shows buffered nets on unsized gates. The reset stays a
 false path as before placement, so that both tables time the same paths.
+The synthesis of this run gives 303,832 cells (179,199 um2 with 513
+``fakeregfile_128x64`` and 7 ``fakeregfile_64x64``) in 31 minutes with a
+peak of 4.6 GB. The resized figure itself has not been taken yet.
 
 Cost in cycles
 ^^^^^^^^^^^^^^
