@@ -235,7 +235,7 @@ module tkv_free_queue
   // leaves no room for a lost, created or doubled block.
   entries_t             keep_block_r;
   logic     [DEPTH-1:0] keep_valid_r;
-  block_t               added_block_r;
+  qblock_t              added_block_r;
   logic                 added_valid_r;
   qcount_t              count_expect_r;
   logic                 conserve_r;

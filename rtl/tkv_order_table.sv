@@ -379,8 +379,13 @@ module tkv_order_table
   // a failed check leaves every block as it was.
   localparam int unsigned LIVE_ORDER_W = (MAX_ORDER > 1) ? $clog2(MAX_ORDER) : 1;
 
-  logic live_r        [MAX_ORDER][NUM_PAGES];
-  logic live_expect_r;
+  logic   live_r        [MAX_ORDER][NUM_PAGES];
+  logic   live_expect_r;
+  index_t check_page_r;
+
+  always_ff @(posedge i_clk) begin
+    check_page_r <= check_page;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -414,8 +419,8 @@ module tkv_order_table
   a_check_matches_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r |-> ((o_check_status == ST_OK) == live_expect_r))
-  else $error("check of page %0d at order %0d misses a mark or a clear", check_page_r,
-      check_order_r);
+  else
+    $error("check of page %0d at order %0d misses a mark or a clear", check_page_r, check_order_r);
 `endif
 
 endmodule
