@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Run every deliberate test bug of mutants.tsv on its own copy of the design."""
+
+from __future__ import annotations
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+EXPECTED_ROWS = 30
+MAX_WAIVED = 2
+
+# A run past this wall-clock time is an error, never a kill
+RUN_TIMEOUT = 1500
+
+SUMMARY = re.compile(r"TESTS=(\d+)\s+PASS=(\d+)\s+FAIL=(\d+)")
+
+
+@dataclass(frozen=True)
+class Mutant:
+    ident: str
+    path: str
+    line: int
+    kind: str
+    test: str
+    old: str
+    new: str
+    note: str
+
+
+def load(table: Path) -> list[Mutant]:
+    rows = []
+    for number, text in enumerate(table.read_text(encoding="utf-8").splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) not in (7, 8):
+            raise SystemExit(f"{table}:{number}: expected 7 or 8 tab-separated fields, found {len(fields)}")
+        ident, path, line, kind, test, old, new = fields[:7]
+        note = fields[7] if len(fields) == 8 else ""
+        if kind not in ("control", "data"):
+            raise SystemExit(f"{table}:{number}: kind must be control or data, not {kind!r}")
+        rows.append(Mutant(ident, path, int(line), kind, test, old, new, note))
+    return rows
+
+
+def copy_tree(dest: Path) -> None:
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml")
+    for name in ("rtl", "dv"):
+        shutil.copytree(ROOT / name, dest / name, ignore=ignore)
+
+
+def apply(mutant: Mutant, dest: Path) -> str | None:
+    """Replace the old text on the mutant's line. Returns an error or None."""
+    target = dest / mutant.path
+    lines = target.read_text(encoding="utf-8").split("\n")
+    if mutant.line < 1 or mutant.line > len(lines):
+        return f"{mutant.path} has no line {mutant.line}"
+    if lines[mutant.line - 1].count(mutant.old) != 1:
+        return f"{mutant.path}:{mutant.line} does not hold the old text exactly once"
+    lines[mutant.line - 1] = lines[mutant.line - 1].replace(mutant.old, mutant.new)
+    target.write_text("\n".join(lines), encoding="utf-8")
+    return None
+
+
+def test_command(test: str, dest: Path) -> tuple[list[str], dict[str, str]]:
+    """A test is top:BUILD:REGEX or unit:NAME[:TESTCASE]."""
+    parts = test.split(":")
+    env = dict(os.environ, TMPDIR="/tmp")
+    if parts[0] == "top" and len(parts) == 3:
+        command = ["make", "--no-print-directory", "-C", str(dest / "dv"), f"test-{parts[1]}",
+                   f"COCOTB_TEST_FILTER='{parts[2]}'"]
+        return command, env
+    if parts[0] == "unit" and len(parts) in (2, 3):
+        if len(parts) == 3:
+            env["TESTCASE"] = parts[2]
+            env["PYTEST_ADDOPTS"] = f"-k {parts[2]}"
+        command = ["make", "--no-print-directory", "-C", str(dest / "dv" / "unit" / parts[1]), "test",
+                   f"BUILD_DIR={dest / 'build' / 'unit' / parts[1]}"]
+        return command, env
+    raise SystemExit(f"cannot read the test {test!r}")
+
+
+def elaborates(dest: Path) -> bool:
+    command = ["verilator", "--lint-only", "-Wno-fatal", "--top-module", "tkv_top", "-F",
+               str(dest / "rtl" / "tkv_sim.f")]
+    return subprocess.run(command, capture_output=True, check=False).returncode == 0
+
+
+def run_test(test: str, dest: Path, log: Path) -> str:
+    """Outcome of one test run: passed, failed or error."""
+    command, env = test_command(test, dest)
+    try:
+        done = subprocess.run(command, env=env, capture_output=True, text=True, timeout=RUN_TIMEOUT, check=False)
+        output = done.stdout + done.stderr
+    except subprocess.TimeoutExpired as expired:
+        log.write_text(f"wall-clock time-out after {RUN_TIMEOUT} s\n{expired.stdout or ''}", encoding="utf-8")
+        return "error"
+    log.write_text(output, encoding="utf-8")
+    summaries = SUMMARY.findall(output)
+    if not summaries or sum(int(total) for total, _, _ in summaries) == 0:
+        return "error"
+    if sum(int(failed) for _, _, failed in summaries) > 0:
+        return "failed"
+    return "passed" if done.returncode == 0 else "error"
+
+
+def baseline_tests(tests) -> list[str]:
+    groups: dict[str, set[str]] = {}
+    for test in tests:
+        parts = test.split(":")
+        key = ":".join(parts[:2])
+        groups.setdefault(key, set())
+        if parts[0] == "top":
+            groups[key].add(parts[2])
+    return sorted(f"{key}:{'|'.join(sorted(filters))}" if key.startswith("top") else key
+                  for key, filters in groups.items())
+
+
+def run_mutant(mutant: Mutant, work: Path) -> tuple[Mutant, str, str]:
+    if mutant.test.startswith("waived"):
+        return mutant, "waived", mutant.note
+    dest = work / mutant.ident
+    copy_tree(dest)
+    problem = apply(mutant, dest)
+    if problem:
+        return mutant, "stale", problem
+    if not elaborates(dest):
+        return mutant, "error", "the faulty copy does not elaborate, which is no kill"
+    outcome = run_test(mutant.test, dest, dest / "run.log")
+    verdict = {"failed": "killed", "passed": "survived", "error": "error"}[outcome]
+    detail = f"log in {dest / 'run.log'}"
+    if verdict == "error":
+        detail = f"build error, crash or time-out, which is no kill ({detail})"
+    return mutant, verdict, detail
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "3")))
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    args = parser.parse_args()
+
+    mutants = load(TABLE)
+    problems = []
+    if len(mutants) != EXPECTED_ROWS:
+        problems.append(f"the table holds {len(mutants)} mutants, not {EXPECTED_ROWS}")
+    if len({mutant.ident for mutant in mutants}) != len(mutants):
+        problems.append("mutant ids repeat")
+    waived = [mutant for mutant in mutants if mutant.test.startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} mutants are waived, at most {MAX_WAIVED} may be")
+    problems += [f"{mutant.ident} is waived without a reason" for mutant in waived if not mutant.note]
+    if args.only:
+        mutants = [mutant for mutant in mutants if mutant.ident in args.only]
+
+    # Every test must pass on the design as it is, or a kill means nothing.
+    # The baseline runs each build or unit once with every test it is named with.
+    tests = baseline_tests(mutant.test for mutant in mutants if not mutant.test.startswith("waived"))
+    base = args.work / "base"
+    copy_tree(base)
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baselines = list(pool.map(lambda test: (test, run_test(test, base, base / f"{test.replace(':', '_')}.log")),
+                                  tests))
+    for test, outcome in baselines:
+        print(f"baseline  {test:<50} {outcome}")
+        if outcome != "passed":
+            problems.append(f"the test {test} does not pass on the design as it is ({outcome})")
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda mutant: run_mutant(mutant, args.work), mutants))
+
+    for mutant, verdict, detail in results:
+        print(f"{mutant.ident:<5} {mutant.kind:<8} {mutant.path}:{mutant.line:<5} {verdict:<9} {mutant.test}  {detail}")
+        if verdict in ("survived", "error", "stale"):
+            problems.append(f"{mutant.ident} {verdict}: {detail}")
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    print(f"mutants: {killed} killed, {len(waived)} waived, of {len(results)} run")
+    for problem in problems:
+        print(f"error: {problem}", file=sys.stderr)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
