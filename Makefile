@@ -118,5 +118,42 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	TMPDIR=/tmp $(UNIT_FLOW) synth
 	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
 
+# Place and route at 2^14 pages, one unit a run, because the whole build is
+# far past what the flow takes in one run. Each unit is synthesized by the
+# flow's own synth step with the same config and SDC.
+PNR_UNITS := tkv_free_map_0 tkv_free_map_9 tkv_issue tkv_split_engine tkv_coalesce \
+  tkv_order_table tkv_frontend tkv_init tkv_regs
+PNR_PAGES := NUM_PAGES 16384 MAX_ORDER 10
+PNR_MODULE_tkv_free_map_0 := tkv_free_map
+PNR_MODULE_tkv_free_map_9 := tkv_free_map
+PNR_PARAMS_tkv_free_map_0 := $(PNR_PAGES) ORDER 0
+PNR_PARAMS_tkv_free_map_9 := $(PNR_PAGES) ORDER 9
+PNR_PARAMS_tkv_issue := $(PNR_PAGES)
+PNR_PARAMS_tkv_split_engine := $(PNR_PAGES)
+PNR_PARAMS_tkv_coalesce := $(PNR_PAGES)
+PNR_PARAMS_tkv_order_table := $(PNR_PAGES)
+PNR_PARAMS_tkv_frontend := $(PNR_PAGES) NUM_STREAMS 8
+PNR_PARAMS_tkv_init := $(PNR_PAGES)
+PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_CORES ?= 1
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) FLOW_VARIANT=pnr_$* \
+  DESIGN_NAME=$(or $(PNR_MODULE_$*),$*) VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" \
+  NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$*)
+
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-table
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(PNR_FLOW) finish
+
+# One row a unit from the reports of every unit run so far
+pnr-table:
+	PNR_DIR=$(PNR_DIR) PNR_UNITS="$(PNR_UNITS)" $(PYTHON) syn/pnr_table.py
+
 clean:
 	rm -rf $(BUILD_DIR)

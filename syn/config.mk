@@ -47,3 +47,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Adders are mapped by abc
 export ADDER_MAP_FILE =
+
+# Floorplan and placement of the unit runs
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# Hold is repaired with a small margin, so the fast corner keeps a few ps
+# after routing moves some cells
+export HOLD_SLACK_MARGIN ?= 10
+
+# Per-corner figures of a routed unit, read by syn/pnr_table.py
+export POST_FINAL_REPORT_TCL = $(TKV_ROOT)/syn/pnr_corners.tcl
