@@ -155,5 +155,35 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 pnr-table:
 	PNR_DIR=$(PNR_DIR) PNR_UNITS="$(PNR_UNITS)" $(PYTHON) syn/pnr_table.py
 
+# Gate-level simulation of the smallest top-level build. The flow's synth
+# step writes the netlist, and one top-level test runs on it in Icarus from
+# unknown initial values.
+GLS_BUILD := small
+GLS_MODULE := test_tkv_alloc
+GLS_TEST := test_alloc_every_order
+GLS_DIR ?= $(BUILD_DIR)/gls
+GLS_GFLAGS = $(shell $(PYTHON) dv/tb/tkv_config.py gflags $(GLS_BUILD) | sed 's/\\//g')
+GLS_SIZE_FLAGS = $(filter -GNUM_PAGES=% -GMAX_ORDER=% -GNUM_STREAMS=%,$(GLS_GFLAGS))
+GLS_SIZE = $(patsubst -G%,%,$(GLS_SIZE_FLAGS))
+GLS_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter-out $(GLS_SIZE_FLAGS),$(GLS_GFLAGS))))
+GLS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(GLS_DIR) FLOW_VARIANT=gls_$(GLS_BUILD) \
+  $(GLS_SIZE) NUM_CORES=1
+GLS_NETLIST := $(GLS_DIR)/results/asap7/tkv_top/gls_$(GLS_BUILD)/1_2_yosys.v
+
+.PHONY: gls gls-synth
+
+gls-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp TKV_TOP_PARAMS="$(GLS_PARAMS)" $(GLS_FLOW) synth
+
+gls: gls-synth
+	rm -f $(GLS_DIR)/sim/results.xml
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f syn/gls.mk GLS_NETLIST=$(GLS_NETLIST) \
+	  GLS_BUILD=$(GLS_BUILD) GLS_MODULE=$(GLS_MODULE) GLS_TEST=$(GLS_TEST) SIM_BUILD=$(GLS_DIR)/sim
+	$(PYTHON) -c 'import sys, xml.etree.ElementTree as t; r = t.parse(sys.argv[1]).getroot(); \
+	  cases = r.findall(".//testcase"); bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]; \
+	  sys.exit(f"{len(bad)} of {len(cases)} gate-level tests failed" if bad or not cases else 0)' $(GLS_DIR)/sim/results.xml
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -17,7 +17,10 @@ export WORK_HOME ?= $(TKV_ROOT)/build/synth
 # Sources come from the synthesis file list, so the flow sees exactly what elab sees
 TKV_RTL_LIST := $(TKV_ROOT)/rtl/tkv_rtl.f
 export VERILOG_FILES = $(addprefix $(TKV_ROOT)/rtl/,$(filter %.sv,$(shell sed 's://.*$$::' $(TKV_RTL_LIST))))
-export VERILOG_TOP_PARAMS = NUM_PAGES $(NUM_PAGES) MAX_ORDER $(MAX_ORDER) NUM_STREAMS $(NUM_STREAMS)
+# TKV_TOP_PARAMS comes from the environment, because a sized literal such as
+# a reserved range has a quote that the flow's sub-makes cannot take from
+# the command line
+export VERILOG_TOP_PARAMS = NUM_PAGES $(NUM_PAGES) MAX_ORDER $(MAX_ORDER) NUM_STREAMS $(NUM_STREAMS) $(TKV_TOP_PARAMS)
 export SDC_FILE = $(TKV_ROOT)/syn/constraints.sdc
 
 # The slang front end already defines SYNTHESIS, which drops the assertion blocks

@@ -52,6 +52,9 @@ STATUS_IDLE = 1 << 1
 
 CLOCK_PERIOD_NS = 2
 
+# Outputs that must be known once the reset has had a clock edge
+CONTROL_OUTPUTS = ("o_req_ready", "o_rsp_valid", "o_irq", "o_pready", "o_pslverr")
+
 # A stream with work outstanding that sees no acceptance or response for
 # this long is taken as hung.
 HANG_CYCLES = 4000
@@ -409,6 +412,7 @@ class Env:
         self.cycle = 0
         self.error: Optional[BaseException] = None
         self.in_reset = False
+        self.leaving_reset = False
         self.initializing = False
         self.first_ready_cycle: Optional[int] = None
         self.last_busy_cycle = -1
@@ -492,6 +496,7 @@ class Env:
     def _release_reset(self) -> None:
         self.dut.i_rst_n.value = 1
         self.in_reset = False
+        self.leaving_reset = True
         self.initializing = True
         self.first_ready_cycle = None
         self.reset_done.set()
@@ -601,13 +606,23 @@ class Env:
             self._write("i_rsp_ready", ready)
 
             await settle
-            req_ready = int(dut.o_req_ready.value)
-            rsp_valid = int(dut.o_rsp_valid.value)
 
-            # Outputs are registered, so they may still be high in the first reset cycle
+            # Outputs are registered, so in the first reset cycle they may
+            # still be high, or unknown in a gate-level run from X. From the
+            # second on, every control output must be known and idle.
             if self.in_reset:
                 self.reset_seen += 1
-                if self.reset_seen > 1 and (req_ready or rsp_valid):
+                if self.reset_seen == 1:
+                    continue
+            if self.in_reset or self.leaving_reset:
+                self.leaving_reset = False
+                unknown = [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+                if unknown:
+                    raise TestbenchError(f"{', '.join(unknown)} unknown at cycle {self.cycle}, in or just out of reset")
+            req_ready = int(dut.o_req_ready.value)
+            rsp_valid = int(dut.o_rsp_valid.value)
+            if self.in_reset:
+                if req_ready or rsp_valid:
                     raise TestbenchError(
                         f"o_req_ready 0x{req_ready:x} or o_rsp_valid 0x{rsp_valid:x} high in reset at cycle {self.cycle}"
                     )
