@@ -87,10 +87,14 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
+| `make pnr` | Place and route at 2^14 pages, one run a unit, and the table of their figures (`pnr-<unit>` for one unit, `pnr-table` for the table), outside CI |
+| `make gls` | The small build synthesized by the flow and one top-level test on its netlist in Icarus, outside CI |
 | `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
 
 Verilator 5.052, slang, Yosys with `read_slang`, a C compiler and the ASAP7
 Liberty files of OpenROAD-flow-scripts (`FLOW_HOME`) must be on the machine.
+`make pnr` and `make gls` need the whole flow, and `make gls` needs Icarus
+Verilog 13.
 The top-level builds are listed in `dv/tb/tkv_config.py`.
 
 | Build | NUM_PAGES | MAX_ORDER | NUM_STREAMS | Other |
@@ -154,6 +158,68 @@ most of the slack is lost on unbuffered nets that fan out to the read
 address pins of the 128 order-0 register-file rows. The full-size build has
 not been synthesized again on the final RTL.
 
+### Place and route
+
+The whole 2^14-page build is synthesized and timed (`make synth-pnr`) but
+not placed. Its 210,914 cells are about five times the 40,000 that the flow
+takes in one run, so `make pnr` places and routes it unit by unit instead,
+at 2^14 pages (NUM_PAGES 16384, MAX_ORDER 10) from the same `syn/config.mk`
+and `syn/constraints.sdc`. The flow synthesizes each unit on its own, and
+the unit's ports get the SDC's quarter period of input or output delay.
+
+| Target | Top module | Contents |
+| --- | --- | --- |
+| `make pnr-tkv_free_map_0` | `tkv_free_map`, ORDER 0 | Free map of order 0 with its two fakeregfile_128x64 |
+| `make pnr-tkv_free_map_9` | `tkv_free_map`, ORDER 9 | Free map of the top order, in flops |
+| `make pnr-tkv_issue` | `tkv_issue` | Issue unit with its planner |
+| `make pnr-tkv_split_engine` | `tkv_split_engine` | Split engine |
+| `make pnr-tkv_coalesce` | `tkv_coalesce` | Coalescing engine |
+| `make pnr-tkv_order_table` | `tkv_order_table` | Order table with its mark buffer and register-file macros |
+| `make pnr-tkv_frontend` | `tkv_frontend`, NUM_STREAMS 8 | Front end with the response slots of all eight streams |
+| `make pnr-tkv_init` | `tkv_init` | Initializer |
+| `make pnr-tkv_regs` | `tkv_regs`, NUM_STREAMS 8 | Register block with its watermark and error log |
+
+A unit meets its targets when every net is routed, the detailed router
+reports no DRC violation, and neither setup nor hold slack is negative at the
+WC or BC corner with the 1,876 ps clock. Hold is repaired by the flow with a
+margin of 10 ps (HOLD_SLACK_MARGIN). `make pnr` runs every unit in turn on
+one core each (PNR_CORES), and `make pnr-table` prints one row a unit from
+the flow's reports. Its per-corner slack is written at the end of the
+flow's final report by `syn/pnr_corners.tcl`, on the extracted parasitics.
+A unit that was synthesized again after its last finished run is refused
+by the table, and so is any missing report or figure.
+
+Figures of the units that have finished (`make pnr-table`), from one run
+of `make pnr-<unit>` each on the RTL of this commit:
+
+| Unit | Cells | Macros | Area | Setup WNS/TNS WC | Hold WNS/TNS WC | Setup WNS/TNS BC | Hold WNS/TNS BC | DRC | Unrouted | Met |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| tkv_init (`make pnr-tkv_init`) | 4,255 | 0 | 570.2 | +859.8 / 0.0 | +98.9 / 0.0 | +901.6 / 0.0 | +46.5 / 0.0 | 0 | 0 | yes |
+
+Slack is in ps and area in um^2, for cells and macros together. The other
+units have not finished a run yet (see the known issues). Each half of a path that crosses two units is timed against three quarters of
+the period, so units that meet their targets do not close such a path by
+themselves.
+
+### Gate-level simulation
+
+`make gls` synthesizes the small build (2^12 pages, MAX_ORDER 4, one stream
+and its four unaligned reserved ranges, as in `dv/tb/tkv_config.py`) with the
+flow's own synth step (FLOW_VARIANT gls_small). It then runs
+`test_alloc_every_order` of `dv/tests/test_tkv_alloc.py` in Icarus on that
+netlist, with the ASAP7 cell models (`*RVT*.v` and `empty.v` of the
+platform) and the macro models of `rtl/models/`. The testbench is the
+top-level one, and it compares every response with the reference model.
+Every flop and macro word starts from X, so the environment also checks that
+o_req_ready, o_rsp_valid, o_irq, o_pready and o_pslverr are known in every
+reset cycle after the first and in the first cycle out of reset.
+
+On the RTL of this commit the netlist has 93,903 cells and six
+fakeregfile_64x64. It leaves reset with every control output known,
+initializes in 1,124 cycles as the RTL does, passes the ID, parameter and
+free-count checks and answers the first allocation. The run then fails,
+because o_req_ready turns X in cycle 1,159 (see the known issues).
+
 ## Known issues
 
 - The 533 MHz clock is not met after two whole-design attempts. The best
@@ -163,10 +229,27 @@ not been synthesized again on the final RTL.
   allocation in one cycle, and alone it missed by 642 ps from the
   initializer's block input to the allocation fire
   (`make synth-unit-tkv_issue`, on an earlier commit of the same rework).
-- The 2^14-page build is about five times the 40,000 cells that place and
-  route can take whole, so place and route will go unit by unit at 2^14
-  pages. `make pnr` is not set up and has not been run, and neither has the
-  gate-level simulation of a routed netlist.
+- Place and route has finished for the initializer only, which meets every
+  target. The register block, free map of order 0 and the other units have
+  not finished a run. The register block's first run (`make pnr-tkv_regs`)
+  had 2,129 DRC violations after the router's first pass, on a 61 um die
+  with 678 ports, and was still routing at the time of writing. The free
+  map of order 0 (`make pnr-tkv_free_map_0`, 16,349 cells and two
+  fakeregfile_128x64 after synthesis) had its macros placed and was still
+  in placement. The initializer's 4,255 cells took 53 minutes on one core,
+  most of it in the detailed router.
+- The flow warns (STA-1111) that arcs of the XOR, XNOR and half-adder cells
+  in the fast SIMPLE library, a newer release than the slow one, have no
+  match in the slow library. How the BC figures treat those arcs has not
+  been checked.
+- The gate-level run fails (`make gls`). After the first allocation,
+  o_req_ready turns X in cycle 1,159. It comes from the front end's
+  `ready_r`, whose inputs include the order-0 queue count and the issue
+  unit's `alloc_take_r` and `alloc_tail_r`, which have no reset. In
+  `tkv_issue`, `alloc_tail_r` is added to `queue_avail` whether or not
+  `alloc_valid_r` is set. Whether that is a real fault or X pessimism of the
+  gate models has not been settled. The netlist is the synthesized one, not a
+  routed one.
 - The synthesis figures come from ABC's area script, because its speed script
   did not finish within 28 minutes at 2^14 pages. They are before placement
   and without wires, with no buffering toward the macro pins.
