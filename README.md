@@ -232,11 +232,12 @@ because o_req_ready turns X in cycle 1,159 (see the known issues).
 - Place and route has finished for the initializer only, which meets every
   target. The register block, free map of order 0 and the other units have
   not finished a run. The register block's first run (`make pnr-tkv_regs`)
-  had 2,129 DRC violations after the router's first pass, on a 61 um die
-  with 678 ports, and was still routing at the time of writing. The free
-  map of order 0 (`make pnr-tkv_free_map_0`, 16,349 cells and two
-  fakeregfile_128x64 after synthesis) had its macros placed and was still
-  in placement. The initializer's 4,255 cells took 53 minutes on one core,
+  had 2,129 DRC violations after the router's first pass and 249 after its
+  second, on a 61 um die with 678 ports, and was still routing at the time
+  of writing. The free map of order 0 (`make pnr-tkv_free_map_0`, 16,349
+  cells and two fakeregfile_128x64 after synthesis) had its macros placed,
+  met setup by 139 ps and hold by 32 ps after clock tree synthesis, and was
+  in the detailed router. The initializer's 4,255 cells took 53 minutes on one core,
   most of it in the detailed router.
 - The flow warns (STA-1111) that arcs of the XOR, XNOR and half-adder cells
   in the fast SIMPLE library, a newer release than the slow one, have no
