@@ -120,9 +120,14 @@ $(addprefix synth-hier-,$(SYNTH_BUILDS)): synth-hier-%:
 # The full size timed after global placement and the resizer step, which
 # buffers the high-fanout nets that synthesis leaves bare. It shares the
 # synthesis of synth-default and runs on one core.
+# The 520 macros take about 241,000 um^2 with their halos. The floorplan
+# removes the synthesis buffers instead of repairing timing, and global
+# placement runs without its timing and routability passes, which keeps a run
+# of about 300,000 cells on one core within reach.
 RESIZED_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=default \
-  NUM_CORES=1 $(PARAMS_default)
+  NUM_CORES=1 $(PARAMS_default) PLACE_DENSITY=0.55 REMOVE_ABC_BUFFERS=1 \
+  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0
 
 .PHONY: synth-resized-default
 
@@ -162,6 +167,73 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
 	TMPDIR=/tmp $(UNIT_FLOW) synth
 	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
+# Place and route at 2^14 pages, one unit a run, because the whole build is
+# far past what the flow takes in one run. Each unit is synthesized by the
+# flow's own synth step with the same config and SDC.
+PNR_UNITS := tkv_free_map_0 tkv_free_map_9 tkv_issue tkv_split_engine tkv_coalesce \
+  tkv_order_table tkv_frontend tkv_init tkv_regs
+PNR_PAGES := NUM_PAGES 16384 MAX_ORDER 10
+PNR_MODULE_tkv_free_map_0 := tkv_free_map
+PNR_MODULE_tkv_free_map_9 := tkv_free_map
+PNR_PARAMS_tkv_free_map_0 := $(PNR_PAGES) ORDER 0
+PNR_PARAMS_tkv_free_map_9 := $(PNR_PAGES) ORDER 9
+PNR_PARAMS_tkv_issue := $(PNR_PAGES)
+PNR_PARAMS_tkv_split_engine := $(PNR_PAGES)
+PNR_PARAMS_tkv_coalesce := $(PNR_PAGES)
+PNR_PARAMS_tkv_order_table := $(PNR_PAGES)
+PNR_PARAMS_tkv_frontend := $(PNR_PAGES) NUM_STREAMS 8
+PNR_PARAMS_tkv_init := $(PNR_PAGES)
+PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_CORES ?= 1
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) FLOW_VARIANT=pnr_$* \
+  DESIGN_NAME=$(or $(PNR_MODULE_$*),$*) VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" \
+  NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$*)
+
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-table
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(PNR_FLOW) finish
+
+# One row a unit from the reports of every unit run so far
+pnr-table:
+	PNR_DIR=$(PNR_DIR) PNR_UNITS="$(PNR_UNITS)" $(PYTHON) syn/pnr_table.py
+
+# Gate-level simulation of the smallest top-level build. The flow's synth
+# step writes the netlist, and one top-level test runs on it in Icarus from
+# unknown initial values.
+GLS_BUILD := small
+GLS_MODULE := test_tkv_alloc
+GLS_TEST := test_alloc_every_order
+GLS_DIR ?= $(BUILD_DIR)/gls
+GLS_GFLAGS = $(shell $(PYTHON) dv/tb/tkv_config.py gflags $(GLS_BUILD) | sed 's/\\//g')
+GLS_SIZE_FLAGS = $(filter -GNUM_PAGES=% -GMAX_ORDER=% -GNUM_STREAMS=%,$(GLS_GFLAGS))
+GLS_SIZE = $(patsubst -G%,%,$(GLS_SIZE_FLAGS))
+GLS_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter-out $(GLS_SIZE_FLAGS),$(GLS_GFLAGS))))
+GLS_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(GLS_DIR) FLOW_VARIANT=gls_$(GLS_BUILD) \
+  $(GLS_SIZE) NUM_CORES=1
+GLS_NETLIST := $(GLS_DIR)/results/asap7/tkv_top/gls_$(GLS_BUILD)/1_2_yosys.v
+
+.PHONY: gls gls-synth
+
+gls-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp TKV_TOP_PARAMS="$(GLS_PARAMS)" $(GLS_FLOW) synth
+
+gls: gls-synth
+	rm -f $(GLS_DIR)/sim/results.xml
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f syn/gls.mk GLS_NETLIST=$(GLS_NETLIST) \
+	  GLS_BUILD=$(GLS_BUILD) GLS_MODULE=$(GLS_MODULE) GLS_TEST=$(GLS_TEST) SIM_BUILD=$(GLS_DIR)/sim
+	$(PYTHON) -c 'import sys, xml.etree.ElementTree as t; r = t.parse(sys.argv[1]).getroot(); \
+	  cases = r.findall(".//testcase"); bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]; \
+	  sys.exit(f"{len(bad)} of {len(cases)} gate-level tests failed" if bad or not cases else 0)' $(GLS_DIR)/sim/results.xml
 
 clean:
 	rm -rf $(BUILD_DIR)

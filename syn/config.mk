@@ -17,7 +17,10 @@ export WORK_HOME ?= $(TKV_ROOT)/build/synth
 # Sources come from the synthesis file list, so the flow sees exactly what elab sees
 TKV_RTL_LIST := $(TKV_ROOT)/rtl/tkv_rtl.f
 export VERILOG_FILES = $(addprefix $(TKV_ROOT)/rtl/,$(filter %.sv,$(shell sed 's://.*$$::' $(TKV_RTL_LIST))))
-export VERILOG_TOP_PARAMS = NUM_PAGES $(NUM_PAGES) MAX_ORDER $(MAX_ORDER) NUM_STREAMS $(NUM_STREAMS)
+# TKV_TOP_PARAMS comes from the environment, because a sized literal such as
+# a reserved range has a quote that the flow's sub-makes cannot take from
+# the command line
+export VERILOG_TOP_PARAMS = NUM_PAGES $(NUM_PAGES) MAX_ORDER $(MAX_ORDER) NUM_STREAMS $(NUM_STREAMS) $(TKV_TOP_PARAMS)
 export SDC_FILE = $(TKV_ROOT)/syn/constraints.sdc
 
 # The slang front end already defines SYNTHESIS, which drops the assertion blocks
@@ -48,13 +51,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Adders are mapped by abc
 export ADDER_MAP_FILE =
 
-# Floorplan and placement, used only by the resized timing run of the full
-# size. The 520 macros take about 241,000 um^2 with their halos. The floorplan
-# removes the synthesis buffers instead of repairing timing, and global
-# placement runs without its timing and routability passes, which keeps a run
-# of about 300,000 cells on one core within reach.
+# Floorplan and placement of the unit runs
 export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
-export REMOVE_ABC_BUFFERS ?= 1
-export GPL_TIMING_DRIVEN ?= 0
-export GPL_ROUTABILITY_DRIVEN ?= 0
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# Hold is repaired with a small margin, so the fast corner keeps a few ps
+# after routing moves some cells
+export HOLD_SLACK_MARGIN ?= 10
+
+# Per-corner figures of a routed unit, read by syn/pnr_table.py
+export POST_FINAL_REPORT_TCL = $(TKV_ROOT)/syn/pnr_corners.tcl
