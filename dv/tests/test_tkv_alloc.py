@@ -106,9 +106,12 @@ async def test_batch_full(dut):
     env = await Env.create(dut, seed=14, budget=40_000, name="batch full")
     build = env.build
 
+    # A small pool has fewer than 16 blocks of the top orders, and there the
+    # full batch must come back NO_SPACE
     for order in range(build.max_order):
+        fits = env.model.capacity(order) >= BATCH_MAX
         ticket = await env.do(Request(Op.BATCH, order=order, count=BATCH_MAX))
-        env.expect(ticket, Status.OK)
+        env.expect(ticket, Status.OK if fits else Status.NO_SPACE)
         await env.check_free_counts()
         await env.free_all()
 
