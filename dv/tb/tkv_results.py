@@ -4,6 +4,7 @@ from __future__ import annotations
 
 import os
 import sys
+import xml.etree.ElementTree as ElementTree
 
 from tkv_targets import ANY, FIGURES, KNOWN_MISSES
 
@@ -24,10 +25,32 @@ def read_build(path: str) -> list[list[str]]:
     return rows
 
 
+def read_tests(path: str) -> tuple[int, list[str]]:
+    """Number of tests in a cocotb results file and the names of those that failed."""
+    cases = ElementTree.parse(path).getroot().iter("testcase")
+    count = 0
+    failed = []
+    for case in cases:
+        count += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(case.get("name"))
+    return count, failed
+
+
 def main(root: str, builds: list[str]) -> int:
     problems = []
     table = []
     for build in builds:
+        # cocotb writes the results file only when the run ends, so a crash or a kill leaves none
+        results = os.path.join(root, f"sim_{build}", "results.xml")
+        if not os.path.exists(results):
+            problems.append(f"build {build} has no {results}, so its last run did not finish")
+        else:
+            count, failed = read_tests(results)
+            if count == 0:
+                problems.append(f"build {build} ran no test")
+            for test in failed:
+                problems.append(f"{test} on {build} failed")
         path = os.path.join(root, f"sim_{build}", "targets.txt")
         if not os.path.exists(path):
             problems.append(f"build {build} has no {path}, so its figures were not measured")
