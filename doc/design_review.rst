@@ -255,7 +255,7 @@ Third review
        cycles.
      - High
      - A lone stream keeps its ready only when every order's queue can still give a full batch or holds every free block of its order.
-     - ``test_batch_heavy_throughput`` and ``test_random_mixed`` on the one-stream builds (latencies checked). ``test_lone_stream_back_to_back`` still expects back-to-back acceptance and is a listed miss.
+     - ``test_batch_heavy_throughput`` and ``test_random_mixed`` on the one-stream builds (latencies checked). ``test_lone_stream_back_to_back`` checks that an idle lone stream is accepted at most one cycle late.
    * - T4
      - A walker take protects only the cycle of its read. A remove or probe
        that arrives in the cycle the word loads into staging could miss it.

@@ -59,14 +59,7 @@ KNOWN_MISSES = list(
         ("test_random_mixed", "small", "cycles per request", ONE_STREAM + " (2.64 cycles per request)"),
         ("test_alternating_alloc_free", "small", "accepted per cycle", ONE_STREAM + " (0.335)"),
         ("test_batch_heavy_throughput", "small", "cycles per request", ONE_STREAM + " (2.84 cycles per request)"),
-        (
-            "test_lone_stream_back_to_back",
-            ANY,
-            "responses",
-            "the test expects back-to-back acceptance in pools where the specification keeps a lone stream's ready"
-            " only when every queue can give a full batch",
-            "requests of an idle stream were accepted",
-        ),
+        ("test_lone_stream_back_to_back", "small", "cycles per request", ONE_STREAM + " (2.99 cycles per request)"),
     )
 )
 

@@ -153,8 +153,10 @@ async def test_lone_stream_back_to_back(dut):
         rate = (cycles[-1] - cycles[0]) / (len(cycles) - 1)
         dut._log.info("%s on stream 0 alone: %.2f cycles per request, first gaps %s", name, rate, gaps[:8])
 
-        # From idle, the first RSP_SLOTS requests need no hold
-        if name == "allocations" and any(gap != 1 for gap in gaps[: slots - 1]):
+        # From idle the first RSP_SLOTS requests are never held for slots.
+        # A lone stream loses its ready after an acceptance unless every
+        # order's queue is stocked, so each may still come one cycle late.
+        if name == "allocations" and any(gap > 2 for gap in gaps[: slots - 1]):
             env.fail(f"the first {slots} requests of an idle stream were accepted {gaps[: slots - 1]} cycles apart")
         if env.streams == 1:
             env.measure("cycles per request", rate, CYCLES_PER_REQUEST_BOUND, f"{name}, {len(tickets)} requests")

@@ -172,13 +172,10 @@ not been synthesized again on the final RTL.
   and without wires, with no buffering toward the macro pins.
 - One stream with the default two response slots is bound by its slots. The
   small build reaches 2.64 cycles per request in `test_random_mixed`, 2.84 in
-  `test_batch_heavy_throughput` and 0.334 accepted per cycle in
-  `test_alternating_alloc_free`, against a bound of 2 (0.5). One stream needs
-  RSP_SLOTS 3, as the specification says. These are listed misses.
-- `test_lone_stream_back_to_back` expects every idle stream to be accepted in
-  consecutive cycles. The specification now keeps a lone stream's ready only
-  when every order's queue can still give a full batch, which the test's pools
-  never have, so it is a listed miss on the mid, small, chain and edge builds.
+  `test_batch_heavy_throughput`, 2.99 in `test_lone_stream_back_to_back` and
+  0.334 accepted per cycle in `test_alternating_alloc_free`, against a bound
+  of 2 (0.5). One stream needs RSP_SLOTS 3, as the specification says. These
+  are listed misses.
 - The fixes made for the third review (free claims and holds at the port,
   the walker bubble, the repeat-grant rule and the reserve of the mark
   buffer) have not yet had a review of their own.
