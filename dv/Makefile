@@ -65,8 +65,10 @@ ifneq ($(BUILD_TESTS),)
 COCOTB_TEST_FILTER ?= '$(BUILD_TESTS)'
 endif
 
-# Lean C++ builds keep the compile inside the time budget of CI
-BUILD_ARGS += -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Lean C++ builds keep the compile inside the time budget of CI. Set
+# COMPILE_JOBS=1 when make -j runs several builds side by side.
+COMPILE_JOBS ?= 2
+BUILD_ARGS += -j $(COMPILE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 export PYTHONPATH := $(DV_DIR)/tb:$(DV_DIR)/tests:$(DV_DIR)/model:$(PYTHONPATH)
 export TKV_BUILD := $(BUILD)

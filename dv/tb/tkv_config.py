@@ -148,17 +148,25 @@ BUILDS = {
 
 # Corners of the parameter ranges, run by make -C dv sweep. A pool of more
 # than 8,192 top-order blocks takes too long to drain and free whole, so it
-# runs the tests that do neither.
+# runs the tests that do neither. At 2^20 pages and MAX_ORDER 4 every reset
+# builds 131,072 blocks, about six minutes of simulation, so that build runs
+# test_random_mixed alone, and the other builds cover resets under traffic.
+# test_full_pool_free_then_alloc is the only test that measures the delay of
+# an allocation by a free. The 2^20-page builds take longest and come first,
+# so make -j starts them first.
 SWEEP_TESTS = (
     "test_registers|test_alloc_every_order|test_batch_full|test_free_errors|test_chained_frees"
     "|test_whole_pool_top_order|test_random_mixed|test_reset_under_traffic|test_lone_stream_back_to_back"
+    "|test_full_pool_free_then_alloc"
 )
 SWEEP_TESTS_LARGE = "test_registers|test_alloc_every_order|test_random_mixed|test_reset_under_traffic"
-for _pages in (12, 16, 20):
+SWEEP_TESTS_HUGE = "test_random_mixed"
+for _pages in (20, 16, 12):
     for _orders in (4, 7, 10):
         for _streams in (1, 5, 8):
             _name = f"sweep_p{_pages}_o{_orders}_s{_streams}"
-            _large = (1 << _pages) >> (_orders - 1) > 8192
+            _blocks = (1 << _pages) >> (_orders - 1)
+            _tests = SWEEP_TESTS_HUGE if _blocks > 65536 else SWEEP_TESTS_LARGE if _blocks > 8192 else SWEEP_TESTS
             BUILDS[_name] = Build(
                 _name,
                 num_pages=1 << _pages,
@@ -166,7 +174,7 @@ for _pages in (12, 16, 20):
                 num_streams=_streams,
                 random_ops=400 if _pages == 20 else 800,
                 reset_rounds=1,
-                tests=SWEEP_TESTS_LARGE if _large else SWEEP_TESTS,
+                tests=_tests,
                 sweep=True,
             )
 
