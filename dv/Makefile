@@ -20,7 +20,11 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
+# The results of the last run are removed first. cocotb removes them beside
+# the run, and under make -j an old results file can be taken as up to date,
+# which skips the simulation.
 $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
+	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt
 	$(MAKE) --no-print-directory BUILD=$* sim
 
 # Every corner of the parameter ranges, outside CI. Each build compiles on
