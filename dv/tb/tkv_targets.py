@@ -6,6 +6,8 @@ import os
 from dataclasses import dataclass
 from typing import Optional
 
+from tkv_config import BUILDS
+
 ALLOC_BOUND = 20
 DELAY_BOUND = 4
 CYCLES_PER_REQUEST_BOUND = 2.0
@@ -62,6 +64,18 @@ KNOWN_MISSES = list(
         ("test_lone_stream_back_to_back", "small", "cycles per request", ONE_STREAM + " (2.99 cycles per request)"),
     )
 )
+
+# The one-stream builds of make -C dv sweep have two response slots too,
+# with the range of the worst values over those builds
+SWEEP_ONE_STREAM = (
+    ("test_random_mixed", "2.62 to 2.68 cycles per request"),
+    ("test_lone_stream_back_to_back", "2.98 to 2.99 cycles per request"),
+)
+for _build in BUILDS.values():
+    if _build.sweep and _build.num_streams == 1:
+        for _test, _seen in SWEEP_ONE_STREAM:
+            if _test in _build.tests:
+                KNOWN_MISSES.append(KnownMiss(_test, _build.name, "cycles per request", f"{ONE_STREAM} ({_seen})"))
 
 
 def add_known_misses(rows) -> None:

@@ -87,7 +87,7 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
-| `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
+| `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI. Run it as `make -C dv -k -j2 sweep COMPILE_JOBS=1` on two cores, and print its table with `make -C dv sweep-targets` |
 
 Verilator 5.052, slang, Yosys with `read_slang`, a C compiler and the ASAP7
 Liberty files of OpenROAD-flow-scripts (`FLOW_HOME`) must be on the machine.
@@ -135,6 +135,20 @@ Small has one stream with two response slots, which limits it to two
 requests per allocation latency plus one cycle (see the known issues). The
 edge build has RSP_SLOTS 4, and throughput is judged at two slots only. The
 random tests print the share of time with 1 to 8 requests in flight.
+
+The parameter sweep (`make -C dv sweep`, then `make -C dv sweep-targets`)
+builds the 27 corners of 2^12, 2^16 and 2^20 pages, MAX_ORDER 4, 7 and 10,
+and 1, 5 and 8 streams, all with RSP_SLOTS 2, TAG_W 8 and no reserved range.
+In its last run every test of every build passed, and every bound was met
+except the throughput of the nine one-stream builds, 2.62 to 2.68 cycles per
+request in `test_random_mixed` and 2.98 to 2.99 in
+`test_lone_stream_back_to_back`, which are listed misses for the same reason
+as on small. A build whose pool starts with more than 8,192 top-order blocks
+runs only the tests that never drain the pool. The 2^20-page builds with
+MAX_ORDER 4 start with 131,072 blocks and take 262,312 cycles to initialize,
+so they run `test_random_mixed` alone, about 14 minutes each with the
+compile. The whole sweep takes about 90 minutes on two cores, half of it in
+compiles of 2 to 6 minutes each.
 
 Synthesis runs the stock OpenROAD flow on ASAP7 (`make synth-pnr`,
 `make synth-default`) and times the netlist at the slow corner, 1,876 ps,
@@ -192,8 +206,10 @@ not been synthesized again on the final RTL.
   Inside the order table that output is registered and meets timing.
 - A run of scattered 16-word batches keeps the order table busy for over 120
   cycles, which holds allocations at the port and costs throughput.
-- The full sweep (`make -C dv sweep`) has misses with no rows in the
-  known-miss table, so it fails. Only 3 of its 27 builds have been run.
+- The sweep builds run with no reserved range and only the default TAG_W,
+  RSP_SLOTS and NUM_RSV. Their random traffic never runs out of space at
+  2^16 and 2^20 pages. The 2^20-page builds with MAX_ORDER 4 and 7 never
+  drain the pool, and those with MAX_ORDER 4 never reset under traffic.
 - The default build simulates at about 1,000 cycles per second, so CI runs
   a subset of its tests there. A re-initialization is tested on small and mid
   only.
