@@ -21,11 +21,11 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
-# The results and coverage of the run before are removed here, not by
-# cocotb's sim target, because under make -j that target can find the old
-# results up to date and skip the run.
+# The results, figures and coverage of the last run are removed first.
+# cocotb removes them beside the run, and under make -j an old results file
+# can be taken as up to date, which skips the simulation.
 $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
-	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/coverage.dat
+	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
 
 # Every corner of the parameter ranges, outside CI. Each build compiles on
@@ -87,8 +87,10 @@ ifneq ($(BUILD_TESTS),)
 COCOTB_TEST_FILTER ?= '$(BUILD_TESTS)'
 endif
 
-# Lean C++ builds keep the compile inside the time budget of CI
-BUILD_ARGS += -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Lean C++ builds keep the compile inside the time budget of CI. Set
+# COMPILE_JOBS=1 when make -j runs several builds side by side.
+COMPILE_JOBS ?= 2
+BUILD_ARGS += -j $(COMPILE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 export PYTHONPATH := $(DV_DIR)/tb:$(DV_DIR)/tests:$(DV_DIR)/model:$(PYTHONPATH)
 export TKV_BUILD := $(BUILD)

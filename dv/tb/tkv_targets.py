@@ -6,6 +6,8 @@ import os
 from dataclasses import dataclass
 from typing import Optional
 
+from tkv_config import BUILDS
+
 ALLOC_BOUND = 20
 DELAY_BOUND = 4
 CYCLES_PER_REQUEST_BOUND = 2.0
@@ -69,20 +71,7 @@ class KnownMiss:
 # rule of the specification anywhere in the test.
 ANY = "*"
 
-KNOWN_MISSES = list(
-    KnownMiss(*row)
-    for row in (
-        (
-            "test_lone_stream_back_to_back",
-            ANY,
-            "responses",
-            "the test expects back-to-back acceptance in pools where the specification keeps a lone stream's ready"
-            " only when every queue can give a full batch",
-            "requests of an idle stream were accepted",
-        ),
-    )
-)
-
+KNOWN_MISSES: list[KnownMiss] = []
 
 def add_known_misses(rows) -> None:
     """Rows from a test module of its own, as (test, build, figure, reason[, symptom])."""

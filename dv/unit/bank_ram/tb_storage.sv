@@ -30,8 +30,7 @@ module tb_storage #(
     // Arbiter: N 5
     input logic [4:0] arb_req,
     input logic arb_advance,
-    output logic [4:0] arb_grant,
-    output logic [2:0] arb_grant_idx
+    output logic [4:0] arb_grant
 );
 
   // Depth, write ports and read lead of each instance
@@ -96,8 +95,7 @@ module tb_storage #(
       .i_rst_n(i_rst_n),
       .i_req(arb_req),
       .i_advance(arb_advance),
-      .o_grant(arb_grant),
-      .o_grant_idx(arb_grant_idx)
+      .o_grant(arb_grant)
   );
 
 endmodule

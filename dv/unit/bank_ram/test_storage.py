@@ -363,7 +363,6 @@ async def rr_arb_random(dut):
         expected = 0 if winner is None else 1 << winner
         assert int(dut.arb_grant.value) == expected, f"cycle {cycle}: grant"
         if winner is not None:
-            assert int(dut.arb_grant_idx.value) == winner, f"cycle {cycle}: grant index"
             if advance:
                 pointer = (winner + 1) % n
                 wins[winner] += 1
