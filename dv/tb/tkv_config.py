@@ -104,7 +104,8 @@ BUILDS = {
         tests="test_registers|test_double_free_back_to_back|test_free_meets_alloc_of_buddy|test_frees_back_to_back_all_streams"
         "|test_random_mixed|test_alternating_alloc_free|test_queue_tail_pair_merge|test_full_pool_free_then_alloc"
         "|test_batch_not_starved|test_chained_frees|test_free_wrong_order_pair|test_batch_heavy_throughput"
-        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back",
+        "|test_reset_under_full_traffic|test_whole_pool_top_order|test_lone_stream_back_to_back"
+        "|test_free_behind_waiting_batch|test_alloc_among_free_flood",
     ),
     # Reserved ranges at the edges: empty, on a block boundary, overlapping,
     # one page, the last page, past the pool, and a sum past 2^32
@@ -132,7 +133,8 @@ BUILDS = {
         rsp_slots=1,
         num_rsv=1,
         tests="test_registers|test_alloc_every_order|test_batch_full|test_double_free_back_to_back|test_response_slots"
-        "|test_random_mixed|test_reset_under_traffic|test_lone_stream_back_to_back|test_whole_pool_top_order",
+        "|test_random_mixed|test_reset_under_traffic|test_lone_stream_back_to_back|test_whole_pool_top_order"
+        "|test_lone_stream_slots_full",
     ),
     # The whole pool reserved, so nothing can ever be allocated
     "nopool": Build(

@@ -31,6 +31,7 @@ FIGURES = {
     "cycles per request": False,
     "accepted per cycle": True,
     "fairness": False,
+    "allocation hold": False,
     "responses": False,
 }
 
