@@ -47,6 +47,7 @@ FIGURES = {
     "cycles per request": False,
     "accepted per cycle": True,
     "fairness": False,
+    "allocation hold": False,
     "responses": False,
     # Measured with no bound until the specification states one
     "port hold": False,
