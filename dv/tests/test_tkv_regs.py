@@ -1425,10 +1425,11 @@ async def test_reg_reinit(dut):
     regs.irq_may |= IRQ_LOW_WATER | IRQ_ERROR | IRQ_DROPPED
     await env.cycles(60)
 
-    # Requests queued on every stream meet the REINIT write, and stream 0 holds its response
+    # Requests queued on every stream meet the REINIT write, and stream 0 holds
+    # its responses, so more than its slots' worth of them wait at its port
     traffic.stop()
     for s in range(env.streams):
-        for _ in range(2):
+        for _ in range(build.rsp_slots + 2 if s == 0 else 2):
             env.send(Request(Op.ALLOC, order=rng.randrange(build.max_order)), s)
     env.monitors[0].ready_probability = 0.0
     await env.cycles(3)
