@@ -72,7 +72,16 @@ class KnownMiss:
 # rule of the specification anywhere in the test.
 ANY = "*"
 
-KNOWN_MISSES: list[KnownMiss] = []
+# One stream is granted from its payload of the cycle before, so it is
+# accepted at most once every two cycles unless a repeat grant is given, and
+# every cycle in which it is held for queue entries or a busy map puts it
+# below the bound
+LONE_STREAM = "one stream is accepted at most every other cycle by the registered port hold"
+
+KNOWN_MISSES: list[KnownMiss] = [
+    KnownMiss("test_random_mixed", "small", "cycles per request", LONE_STREAM + " (2.023 cycles per request)"),
+    KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM + " (2.215 cycles per request)"),
+]
 
 def add_known_misses(rows) -> None:
     """Rows from a test module of its own, as (test, build, figure, reason[, symptom])."""
