@@ -185,6 +185,10 @@ PNR_PARAMS_tkv_order_table := $(PNR_PAGES)
 PNR_PARAMS_tkv_frontend := $(PNR_PAGES) NUM_STREAMS 8
 PNR_PARAMS_tkv_init := $(PNR_PAGES)
 PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
+# The engines have far more ports than cells, so their dies are sized for
+# the pins: at 40% utilization the pin placer has too few positions
+PNR_ARGS_tkv_coalesce := CORE_UTILIZATION=30
+PNR_ARGS_tkv_split_engine := CORE_UTILIZATION=14
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 1
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
