@@ -1,12 +1,18 @@
-# Order table checks at 256 pages and MAX_ORDER 4, bounded. After reset and
-# the clear, nine steps leave six cycles of traffic, which covers a check in
-# the cycle of its mark, one cycle behind it as a buffer hit, against the
-# drain read and write of a two-word entry and right behind a passed check
-# through the RAM bypass. A full mark buffer is not reached at this depth.
+# Order table checks at 256 pages and MAX_ORDER 4, bounded. Reset takes
+# step 0, the clear step 1 and its busy cycle step 2, and the harness resumes
+# traffic one cycle after it sees o_busy low, so marks and early reads start
+# in step 4 and checks, two cycles behind their early reads, in step 6. Ten
+# steps cover a check in the cycle of its mark, a mark buffer hit, the second
+# word of a two-word entry, a check of a block in drain stage 1 (mark in step
+# 4, drain proposed in step 5, check in step 6) and a check in step 8 that
+# finds the same block in the RAM through the drain write of that cycle, with
+# its status in step 9. A check right behind a check that cleared a RAM bit
+# and a full mark buffer are not reached. One step more, or traffic from
+# step 3, took the solver past the time-out.
 [options]
 timeout 280
 mode bmc
-depth 9
+depth 10
 
 [engines]
 smtbmc bitwuzla

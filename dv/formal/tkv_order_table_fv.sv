@@ -8,12 +8,13 @@ module tkv_order_table_fv
     input logic   i_clk,
     input logic   i_rst_n,
     input logic   i_clear,
+    input ahead_t i_ahead,
     input mark_t  i_mark,
     input check_t i_check
 );
 
   // Marks taken from a cycle in which o_busy is low
-  localparam int unsigned MARK_RESERVE = 8;
+  localparam int unsigned MARK_RESERVE = 7;
 
   // Every block of a mark takes the same path through the buffer, so marks
   // of up to two blocks stand for all sizes and keep the solver fast
@@ -24,12 +25,14 @@ module tkv_order_table_fv
   logic    idle;
 
   tkv_order_table #(
-      .NUM_PAGES(NUM_PAGES),
-      .MAX_ORDER(MAX_ORDER)
+      .NUM_PAGES   (NUM_PAGES),
+      .MAX_ORDER   (MAX_ORDER),
+      .MARK_RESERVE(MARK_RESERVE)
   ) u_table (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
+      .i_ahead       (i_ahead),
       .i_mark        (i_mark),
       .i_check       (i_check),
       .o_check_status(check_status),
@@ -45,8 +48,11 @@ module tkv_order_table_fv
   end
 
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_rst_n);
+    end
   end
 
   // The RAMs start unknown, so a clear comes first, as from the initializer
@@ -118,7 +124,7 @@ module tkv_order_table_fv
   end
 
   // Clear and mark flow control
-  logic                             clearing_r;
+  logic                              clearing_r;
   logic [$clog2(MARK_RESERVE+1)-1:0] budget_r;
   logic [$clog2(MARK_RESERVE+1)-1:0] budget;
 
@@ -134,10 +140,32 @@ module tkv_order_table_fv
     end
   end
 
-  // Marks and checks as the engine sends them
+  // Early reads of the last two cycles
+  ahead_t [1:0] ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= {ahead_r[0], i_ahead};
+    end
+  end
+
+  // Marks, early reads and checks as the issue unit and the engine send them.
+  // An early read may come without a check, and a check follows the early
+  // read of its own page and order two cycles before.
   always_comb begin
     if (i_rst_n) begin
-      if (i_clear || clearing_r) assume (!i_mark.valid && !i_check.valid);
+      if (i_clear || clearing_r) assume (!i_mark.valid && !i_check.valid && !i_ahead.valid);
+      if (i_ahead.valid) begin
+        assume (i_ahead.order < order_t'(MAX_ORDER));
+        assume (32'(i_ahead.page) < NUM_PAGES);
+        assume ((i_ahead.page & ((page_t'(1) << i_ahead.order) - page_t'(1))) == '0);
+      end
+      if (i_check.valid) begin
+        assume (ahead_r[1].valid && (ahead_r[1].order == i_check.order)
+            && (ahead_r[1].page == i_check.page));
+      end
       if (i_mark.valid) begin
         assume (budget != '0);
         assume (i_mark.mask[TKV_BATCH_MAX-1:MARK_SLOTS] == '0);

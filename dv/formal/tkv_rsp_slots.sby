@@ -1,9 +1,10 @@
 # Response order and contents of the slot ring at three slots, so that the
 # ring wraps at a size that is not a power of two. Induction cannot see the
-# ring's hidden used and filled bits, so this is bounded. Every ring state
-# (head, occupancy and filled pattern) is reached from reset within seven
-# cycles, one accept and release per cycle, so ten steps cover one more
-# transition from each of them.
+# ring's hidden used, filled and pages bits, so this is bounded. A slot
+# released in a cycle is free from the next one, and with one accept and one
+# release per cycle every ring state (head, occupancy and the filled and
+# pages patterns) is reached from reset within seven cycles, so ten steps
+# cover at least one more transition from each of them.
 [options]
 timeout 280
 mode bmc

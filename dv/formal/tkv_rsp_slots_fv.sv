@@ -4,14 +4,15 @@ module tkv_rsp_slots_fv
 #(
     parameter int unsigned TAG_W = 4,
     parameter int unsigned RSP_SLOTS = 3,
-    parameter int unsigned WRITERS = 3
+    parameter int unsigned WRITERS = 3,
+    parameter int unsigned PAGE_WRITER = 1
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_alloc,
-    input logic          [TAG_W-1:0]   i_alloc_tag,
-    input rsp_wr_t       [WRITERS-1:0] i_wr,
-    input logic                        i_rsp_ready
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_alloc,
+    input logic    [  TAG_W-1:0] i_alloc_tag,
+    input rsp_wr_t [WRITERS-1:0] i_wr,
+    input logic                  i_rsp_ready
 );
 
   // Request numbers in acceptance order, wide enough for every slot
@@ -23,26 +24,27 @@ module tkv_rsp_slots_fv
   typedef logic [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] pages_t;
   typedef logic [SEQ_W-1:0] seq_t;
 
-  slot_t                  alloc_slot;
-  logic                   free_next;
-  logic                   rsp_valid;
-  logic       [TAG_W-1:0] rsp_tag;
-  status_e                rsp_status;
-  count_t                 rsp_count;
-  pages_t                 rsp_page;
-  logic                   pending;
+  slot_t               alloc_slot;
+  logic                slot_free;
+  logic                rsp_valid;
+  logic    [TAG_W-1:0] rsp_tag;
+  status_e             rsp_status;
+  count_t              rsp_count;
+  pages_t              rsp_page;
+  logic                pending;
 
   tkv_rsp_slots #(
-      .TAG_W    (TAG_W),
-      .RSP_SLOTS(RSP_SLOTS),
-      .WRITERS  (WRITERS)
+      .TAG_W      (TAG_W),
+      .RSP_SLOTS  (RSP_SLOTS),
+      .WRITERS    (WRITERS),
+      .PAGE_WRITER(PAGE_WRITER)
   ) u_slots (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_alloc     (i_alloc),
       .i_alloc_tag (i_alloc_tag),
       .o_alloc_slot(alloc_slot),
-      .o_free_next (free_next),
+      .o_slot_free (slot_free),
       .i_wr        (i_wr),
       .o_rsp_valid (rsp_valid),
       .i_rsp_ready (i_rsp_ready),
@@ -65,21 +67,21 @@ module tkv_rsp_slots_fv
   end
 
   // Record of every outstanding request, by the slot it was given
-  logic    [RSP_SLOTS-1:0]             busy_r;
-  logic    [RSP_SLOTS-1:0]             written_r;
-  seq_t    [RSP_SLOTS-1:0]             seq_r;
-  logic    [RSP_SLOTS-1:0][TAG_W-1:0]  tag_r;
-  status_e [RSP_SLOTS-1:0]             status_r;
-  count_t  [RSP_SLOTS-1:0]             count_r;
-  pages_t  [RSP_SLOTS-1:0]             page_r;
-  seq_t                                in_seq_r;
-  seq_t                                out_seq_r;
+  logic    [RSP_SLOTS-1:0]              busy_r;
+  logic    [RSP_SLOTS-1:0]              written_r;
+  seq_t    [RSP_SLOTS-1:0]              seq_r;
+  logic    [RSP_SLOTS-1:0][  TAG_W-1:0] tag_r;
+  status_e [RSP_SLOTS-1:0]              status_r;
+  count_t  [RSP_SLOTS-1:0]              count_r;
+  pages_t  [RSP_SLOTS-1:0]              page_r;
+  seq_t                                 in_seq_r;
+  seq_t                                 out_seq_r;
 
-  logic                                release_head;
-  logic    [RSP_SLOTS-1:0]             is_oldest;
-  logic    [RSP_SLOTS-1:0]             is_alloc;
+  logic                                 release_head;
+  logic    [RSP_SLOTS-1:0]              is_oldest;
+  logic    [RSP_SLOTS-1:0]              is_alloc;
   logic    [RSP_SLOTS-1:0][WRITERS-1:0] hit;
-  logic    [        SEQ_W-1:0]          outstanding;
+  logic    [    SEQ_W-1:0]              outstanding;
 
   assign release_head = rsp_valid && i_rsp_ready;
   assign outstanding  = in_seq_r - out_seq_r;
@@ -95,16 +97,20 @@ module tkv_rsp_slots_fv
   end
 
   // The front end accepts only into a free slot, and the engine writes every
-  // request once, after or in the cycle of its acceptance
+  // request once, after or in the cycle of its acceptance. Only the page
+  // writer carries a count, with zero pages at and beyond it.
   always_comb begin
     if (i_rst_n) begin
-      if (i_alloc) assume (free_next);
+      if (i_alloc) assume (slot_free);
       for (int w = 0; w < WRITERS; w++) begin
         if (i_wr[w].valid) begin
           assume (i_wr[w].slot < slot_t'(RSP_SLOTS));
           assume (i_wr[w].count <= count_t'(TKV_BATCH_MAX));
+          if (w != PAGE_WRITER) assume (i_wr[w].count == '0);
           for (int e = 0; e < TKV_BATCH_MAX; e++) begin
             assume (i_wr[w].page[e][TKV_PAGE_W-1:PAGE_DATA_W] == '0);
+            if ((w == PAGE_WRITER) && (count_t'(e) >= i_wr[w].count))
+              assume (i_wr[w].page[e] == '0);
           end
         end
       end
@@ -184,8 +190,8 @@ module tkv_rsp_slots_fv
   always_comb begin
     if (started_r && i_rst_n) begin
       assert (outstanding <= seq_t'(RSP_SLOTS));
-      assert (free_next == ((outstanding < seq_t'(RSP_SLOTS)) || release_head));
-      if (i_alloc) assert (!busy_r[alloc_slot] || (release_head && is_oldest[alloc_slot]));
+      assert (slot_free == (outstanding < seq_t'(RSP_SLOTS)));
+      if (i_alloc) assert (!busy_r[alloc_slot]);
       assert (oldest_busy == (outstanding != '0));
       assert (rsp_valid == (oldest_busy && oldest_written));
       if (rsp_valid) assert (rsp_matches);
