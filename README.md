@@ -244,22 +244,35 @@ checks it against a model of its own written from the documents, so the
 proofs do not depend on the unit's internal signals. Each property is also
 an assertion at the end of the RTL module concerned, so it runs in every
 Verilator test. The times are from one run of `make formal` on one core,
-5 minutes in all.
+3 minutes 20 seconds in all.
 
 | Unit | Property | Engine | Kind | Time |
 | --- | --- | --- | --- | --- |
-| `tkv_split_plan` | The plan equals the allocation policy for every order, count and free count | smtbmc bitwuzla | full (the planner has no state) | 7 s |
-| `tkv_free_queue` | Entries stay sorted without duplicates, the count follows every insert, eviction, remove, pop, append and tail, and a tracked block is queued exactly when it should be | smtbmc bitwuzla | full, 2-step induction | 137 s |
-| `tkv_rsp_slots` | Responses leave oldest first with exactly the tag, status, count and pages written, the oldest filled slot is always offered, and the free slot and pending flags agree with the record | smtbmc yices | bounded, 10 steps | 81 s |
-| `tkv_order_table` | A check of a tracked block passes exactly when the block is live, so no pending mark or clear is missed and no failed check clears anything | smtbmc bitwuzla | bounded, 9 steps | 71 s |
+| `tkv_split_plan` | The plan equals the allocation policy for every order, count and free count | smtbmc bitwuzla | full (the planner has no state) | 4 s |
+| `tkv_free_queue` | Entries stay sorted without duplicates, the count follows every insert, eviction, remove, pop, append and tail, and a tracked block is queued exactly when it should be | smtbmc bitwuzla | full, 2-step induction | 59 s |
+| `tkv_rsp_slots` | Responses leave oldest first with exactly the tag, status, count and pages written, the oldest filled slot is always offered, and the free slot and pending flags agree with the record. Only the page writer carries pages | smtbmc yices | bounded, 10 steps | 39 s |
+| `tkv_order_table` | A check of a tracked block passes exactly when the block is live, so no pending mark or clear is missed and no failed check clears anything. Every check follows its early read by two cycles | smtbmc bitwuzla | bounded, 10 steps | 95 s |
 
 The slot ring runs at three slots, TAG_W 4 and two data bits per page, and
 the order table at 256 pages and MAX_ORDER 4 with marks of up to two
 blocks, which keeps the solvers fast. We rely on every slot, page bit and
 mark block being built by the same loop in the RTL, so the paths left out
 are copies of those proved. Each `.sby` file states why its depth covers the
-property. Every proof was seen to fail on a one-line fault planted in a
-copy of the RTL.
+property. The order table proof needs ten steps, one more than before the
+early read port, because every check now waits two cycles behind its early
+read. One step more took the solver past the time-out, so the proof no
+longer reaches a check right behind a check that cleared a RAM bit.
+
+Every proof was seen to fail on a one-line fault planted in a scratch copy
+of the RTL. These are deliberate test bugs and were never committed.
+
+| Proof | Deliberate test bug | Result |
+| --- | --- | --- |
+| `formal-split_plan` | `fits` compares with `>` in place of `>=` | FAIL in step 0 |
+| `formal-free_queue` | a tail sets the count to 0 in place of 1 | the induction step fails, so the proof is not PASS. As a 5-step BMC the same copy fails in step 2 |
+| `formal-rsp_slots` | a write without pages sets the slot's pages bit | FAIL in step 2 |
+| `formal-order_table` | the check looks up drain stage 2 in place of stage 1 | FAIL in step 7 |
+| `formal-order_table` | the RAM wrapper reads with the address of the first lead stage | FAIL in step 9 |
 
 The following are not proved. They are checked by RTL assertions in
 simulation only.
@@ -306,8 +319,8 @@ simulation only.
 - The fixes made for the third review (free claims and holds at the port,
   the walker bubble, the repeat-grant rule and the reserve of the mark
   buffer) have not yet had a review of their own.
-- The formal and mutant targets are not set up, although every unit now runs
-  at the top level.
+- The mutant target is not set up, although every unit now runs at the top
+  level.
 - Line coverage in Verilator has no point in a continuous assignment without
   a `?:`, and `make coverage` measures no expression, condition or toggle
   coverage, so a unit at 100% can still hold a condition that no test
@@ -327,7 +340,8 @@ simulation only.
   out the front end, the issue unit's progress and the ownership across the
   free maps and the order table, which run as assertions in simulation only.
 - The slot ring and order table proofs are bounded. The order table proof
-  does not reach a full mark buffer.
+  does not reach a full mark buffer, nor a check right behind a check that
+  cleared a RAM bit.
 - The walker bubble that keeps sustained frees from starving a refill is not
   shown by a test at the top level. The free map unit test shows that a map
   probed in every cycle never refills.
