@@ -83,6 +83,19 @@ KNOWN_MISSES: list[KnownMiss] = [
     KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM + " (2.215 cycles per request)"),
 ]
 
+# The one-stream corners of make -C dv sweep miss for the same reason, with
+# the worst values of their 2^12-page builds
+SWEEP_ONE_STREAM = (
+    ("test_random_mixed", "2.011 to 2.026 cycles per request at 2^12 pages"),
+    ("test_lone_stream_back_to_back", "2.421 cycles per request at 2^12 pages"),
+)
+for _build in BUILDS.values():
+    if _build.sweep and _build.num_streams == 1:
+        for _test, _seen in SWEEP_ONE_STREAM:
+            if _test in _build.tests:
+                KNOWN_MISSES.append(KnownMiss(_test, _build.name, "cycles per request", f"{LONE_STREAM} ({_seen})"))
+
+
 def add_known_misses(rows) -> None:
     """Rows from a test module of its own, as (test, build, figure, reason[, symptom])."""
     KNOWN_MISSES.extend(KnownMiss(*row) for row in rows)

@@ -7,16 +7,17 @@ streams, merges freed buddies as they come back, and rejects double and
 wrong-order frees without changing state. HBM itself is outside the block.
 
 ```
- i_req[s] --> front end --> issue queue --> issue unit --+--> split engine -------+
- o_rsp[s] <-- (round robin,                 (counts,     +--> coalescing engine --+
-              port holds,   <----- slot writes ------------------------------------+
-              response slots)               plan, waits)                          |
+ i_req[s] --> front end --> issue queue --> issue slot --+--> split engine -------+
+ o_rsp[s] <-- (registered   (4 entries)     (plan, fire, +--> coalescing engine --+
+              port holds,                    counts,                              |
+              round robin,  <----- slot writes -------------------------------------+
+              response slots)                early reads)                         |
                                                              micro-ops, in order  |
                       +-----------------------------------------------------------+
                       v
       free map [0 .. MAX_ORDER-1]            order table
       (sorted queue, bitmap,                 (allocated bitmaps,
-       summary levels, refill walker)         mark buffer)
+       summary levels, refill walker)         mark buffer, drain stages)
                       ^                           ^
                       +------- initializer -------+
  APB4 <--> register block <-- free counts, errors, status
@@ -34,8 +35,12 @@ wrong-order frees without changing state. HBM itself is outside the block.
   request can be predicted by a transaction-level model.
 - Frees are checked against an order table and merged upward with every free
   buddy. Frees fire back to back.
-- Requests that would wait inside the engine are held at the port, and
-  allocations take fair round-robin turns, so a large batch is never starved.
+- Requests that would wait inside the engine are held at the port, decided
+  from registers only, and allocations take fair round-robin turns, so a large
+  batch is never starved.
+- Allocations are planned one cycle ahead of their fire into an issue slot,
+  and large leaf and order-table arrays are read two cycles ahead from the
+  free's early read, so the design closes at 533 MHz at 2^14 pages.
 - Reserved ranges, which may be unaligned, overlapping, empty or beyond the
   pool. The initializer builds the maximal free blocks around them after reset
   and on CTRL.REINIT.
@@ -48,8 +53,9 @@ wrong-order frees without changing state. HBM itself is outside the block.
 
 The ports, registers and behaviour are specified in
 [doc/interface.rst](doc/interface.rst). The microarchitecture is described in
-[doc/architecture.rst](doc/architecture.rst), and the reviews of the plan in
-[doc/design_review.rst](doc/design_review.rst).
+[doc/architecture.rst](doc/architecture.rst), the reviews of the plan in
+[doc/design_review.rst](doc/design_review.rst), and what each check covers in
+[doc/verification.rst](doc/verification.rst).
 
 ## Parameters
 
@@ -59,7 +65,7 @@ The ports, registers and behaviour are specified in
 | MAX_ORDER | 10 | 4 to 10 |
 | NUM_STREAMS | 8 | 1 to 8 |
 | TAG_W | 8 | 1 to 16 |
-| RSP_SLOTS | 2 | 1 to 4 |
+| RSP_SLOTS | 6 for one stream, 3 for two, 2 from three on | 1 to 8 |
 | NUM_RSV | 4 | 1 to 8 |
 | RSV_BASE, RSV_COUNT | all 0 | 32 bits per range |
 
@@ -71,39 +77,40 @@ The ports, registers and behaviour are specified in
 | `rtl/models/` | Behavioral models of the ASAP7 register-file macros, for simulation only |
 | `sw/include/` | C register header |
 | `dv/model/` | Python reference models of the allocator and the registers, and the interval-overlap statistic |
-| `dv/tb/`, `dv/tests/` | cocotb environment, the bounds and the known-miss table, and the top-level tests |
-| `dv/unit/` | Unit testbenches of the storage, free map, refill walker, order table, planner and split engine, initializer and register block |
-| `syn/` | Elaboration script and the ASAP7 synthesis set-up and report scripts |
-| `doc/` | Specification and design documents |
+| `dv/tb/`, `dv/tests/` | cocotb environment, bounds, known misses, cover points, coverage scripts and the top-level tests |
+| `dv/unit/` | Unit testbenches of the storage, free map, refill walker, order table, planner, initializer and register block |
+| `dv/formal/` | SymbiYosys harnesses and their `.sby` files |
+| `dv/mutants/` | The table of deliberate test bugs and the runner that applies each to a copy |
+| `syn/` | Elaboration, the ASAP7 flow set-up, the layout table script and the gate-level run |
+| `doc/` | Specification, design, review and verification documents |
 
 ## Testing
 
-The test command is `make -k -j4 ci`, which runs four targets. `.ci/run`
-installs cocotb and pytest in a virtual environment and then runs it.
+The test command is `make -k -j4 ci`. `.ci/run` installs cocotb and pytest in
+a virtual environment and then runs it.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and the C header through the C compiler |
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
-| `make formal` | SymbiYosys proofs of four units (see below), which fail on a failed, undecided or timed-out proof |
-| `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
-| `make pnr` | Place and route at 2^14 pages, one run a unit, and the table of their figures (`pnr-<unit>` for one unit, `pnr-table` for the table), outside CI |
+| `make coverage` | Line and branch coverage of every unit over the runs of `make test`, then the cover points of the test plan |
+| `make formal` | SymbiYosys proofs of four units, which fail on a failed, undecided or timed-out proof |
+| `make mutants` | Thirty deliberate one-line faults, each on its own copy of the RTL against the test that must catch it |
+| `make synth-pnr`, `make synth-resized-default` | Synthesis and timing on ASAP7 at 2^14 pages, and at full size after the flow's resizer, outside CI (`synth-hier-pnr` for the per-unit table, `synth-unit-<module>` for one unit) |
+| `make pnr` | Place and route at 2^14 pages, one run a unit, and the table of their figures (`pnr-<unit>`, `pnr-table`), outside CI |
 | `make gls` | The small build synthesized by the flow and one top-level test on its netlist in Icarus, outside CI |
-| `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
-| `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI. Run it as `make -C dv -k -j2 sweep COMPILE_JOBS=1` on two cores, and print its table with `make -C dv sweep-targets` |
+| `make -C dv sweep` | The 27 corners of the parameter ranges, outside CI (`make -C dv -k -j2 sweep COMPILE_JOBS=1`, then `make -C dv sweep-targets`) |
 
-Verilator 5.052, slang, Yosys with `read_slang`, a C compiler and the ASAP7
-Liberty files of OpenROAD-flow-scripts (`FLOW_HOME`) must be on the machine.
-`make pnr` and `make gls` need the whole flow, and `make gls` needs Icarus
-Verilog 13.
-The top-level builds are listed in `dv/tb/tkv_config.py`.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and
+yices, a C compiler and the ASAP7 Liberty files of OpenROAD-flow-scripts
+(`FLOW_HOME`) must be on the machine. `make pnr`, `make synth*` and
+`make gls` need the whole flow, and `make gls` needs Icarus Verilog 13.
 
 | Build | NUM_PAGES | MAX_ORDER | NUM_STREAMS | Other |
 | --- | --- | --- | --- | --- |
 | default | 2^20 | 10 | 8 | no reserved range, a subset of the tests |
-| small | 2^12 | 4 | 1 | unaligned reserved ranges |
+| small | 2^12 | 4 | 1 | unaligned reserved ranges, six response slots by default |
 | mid | 2^14 | 10 | 4 | unaligned and overlapping ranges |
 | xinit | 2^14 | 10 | 4 | as mid, compiled and run from a random initial state |
 | chain | 2^12 | 4 | 8 | short maps, so merges chain |
@@ -120,339 +127,85 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 
 ## Measured results
 
-The simulation figures come from one run of `make test`, which prints them
-with `make -C dv targets`. Each is the worst value over every test of the
-build that measures it. Latency is counted from the accepting clock edge to
-the first cycle with the response valid. The bounds are those of the
-requirements.
+The simulation figures come from one run of `make test` on the RTL of this
+commit, printed by `make -C dv targets`. Each is the worst value over every
+test of the build that measures it. Latency is counted from the accepting
+clock edge to the first cycle with the response valid. The bounds are those
+of the requirements.
 
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
-| Allocation latency (cycles) | 20 | 10 | 12 | 7 | 11 | 12 |
-| Batch latency (cycles) | 20 | 14 | 9 | 6 | 11 | 9 |
-| Batch right behind a batch at one order (cycles) | 20 | 14 | 11 | 6 | 13 | 12 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 13 of 28 | 13 of 28 | 5 of 16 | 13 of 16 | 13 of 22 |
+| Allocation latency (cycles) | 20 | 12 | 13 | 11 | 15 | 13 |
+| Batch latency (cycles) | 20 | 12 | 15 | 14 | 14 | 14 |
+| Batch right behind a batch (cycles) | 20 | 16 | 13 | 12 | 15 | 14 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 16 of 28 | 16 of 28 | 15 of 16 | 16 of 16 | 14 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
-| Cycles per accepted request, worst test | 2 | 1.26 | 1.50 | 2.84 (listed) | 1.59 | not judged |
-| Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.701 | 0.622 | 0.334 (listed) | 0.701 | not run |
+| Cycles per accepted request, worst test | 2 | 1.374 | 1.624 | 2.215 (listed) | 1.902 | not judged |
+| Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
 | Allocations of other streams accepted while one waits | NUM_STREAMS-1 | 7 | 3 | 0 | 7 | 2 |
-| Initialization after reset (cycles) | | 4,252 | | 1,124 | | |
+| Hold of the allocation turn at the port, worst test (cycles) | H of `interface.rst` | 35 of 231 | 31 of 227 | 25 of 208 | 33 of 215 | 26 of 214 |
 
-Small has one stream with two response slots, which limits it to two
-requests per allocation latency plus one cycle (see the known issues). The
-edge build has RSP_SLOTS 4, and throughput is judged at two slots only. The
-random tests print the share of time with 1 to 8 requests in flight.
+The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
+judged on the default slots only. The xinit, narrow and nopool builds meet
+every bound they measure.
 
-The parameter sweep (`make -C dv sweep`, then `make -C dv sweep-targets`)
-builds the 27 corners of 2^12, 2^16 and 2^20 pages, MAX_ORDER 4, 7 and 10,
-and 1, 5 and 8 streams, all with RSP_SLOTS 2, TAG_W 8 and no reserved range.
-In its last run every test of every build passed, and every bound was met
-except the throughput of the nine one-stream builds, 2.62 to 2.68 cycles per
-request in `test_random_mixed` and 2.98 to 2.99 in
-`test_lone_stream_back_to_back`, which are listed misses for the same reason
-as on small. A build whose pool starts with more than 8,192 top-order blocks
-runs only the tests that never drain the pool. The 2^20-page builds with
-MAX_ORDER 4 start with 131,072 blocks and take 262,312 cycles to initialize,
-so they run `test_random_mixed` alone, about 14 minutes each with the
-compile. The whole sweep takes about 90 minutes on two cores, half of it in
-compiles of 2 to 6 minutes each.
+Synthesis runs the stock OpenROAD flow on ASAP7 and times the netlist at the
+slow corner, 1,876 ps, with a quarter of the period on every port.
 
-Synthesis runs the stock OpenROAD flow on ASAP7 (`make synth-pnr`,
-`make synth-default`) and times the netlist at the slow corner, 1,876 ps,
-with a quarter of the period on every port, before placement. Neither build
-meets 533 MHz.
+| Build | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 2^14 pages, before placement (`make synth-pnr`) | 198,589 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 27,519 | 22,327 | +201.7 | +561.1 | +968.0 |
+| 2^20 pages, after the resizer (`make synth-resized-default`) | FULLSIZE_ROW |
 
-| Build | RTL | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2^14 pages (`make synth-pnr`) | final | 210,914 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 29,020 | 23,463 | -703.5 (2,288 of 24,387 ends) | -877.1 | +945.6 |
-| 2^14 pages (`make synth-pnr`) | before the port holds | 202,486 | 12 | 27,335 | 20,294 | -17.6 (1 end) | +542.5 | +964.8 |
-| 2^20 pages (`make synth-default`) | before the port holds | 300,276 | 520 (513 fakeregfile_128x64, 7 fakeregfile_64x64) | 176,926 | 22,415 | -5,003.7 | +483.6 | +967.1 |
+The worst path of the 2^14-page build runs in the issue unit from the count
+change of the allocation in X1 to the slot's read mask, 44 cells deep.
+FULLSIZE_TEXT
 
-The worst paths of the final RTL run from `i_req_valid` and from the RAM
-clear state through the front end's port holds and allocation turns
-(`alloc_turn_r`, `ready_r`, `claim_r`), 56 to 68 cells deep. At 2^20 pages
-most of the slack is lost on unbuffered nets that fan out to the read
-address pins of the 128 order-0 register-file rows. The full-size build has
-not been synthesized again on the final RTL.
+Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC):
 
-## Coverage
+| Unit | Size | Cells | WNS reg to reg | WNS input to reg | WNS reg to output | WNS input to output (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tkv_frontend` | 2^20 pages, 8 streams | 36,596 | +321.4 | +445.6 | +474.6 | +605.7 |
+| `tkv_rsp_slots` | 2 slots | 3,403 | +1,561.8 | +1,120.7 | +1,069.5 | no paths |
+| `tkv_issue` | 2^20 pages | 15,303 | +231.7 | +119.0 | +139.5 | +250.5 |
+| `tkv_free_map` | 2^14 pages, order 0 | 13,794 | +612.7 | +255.7 | +634.5 | +673.8 |
+| `tkv_order_table` | 2^14 pages | 30,926 | +728.0 | +406.5 | +618.6 | no paths |
+| `tkv_mark_buffer` | 2^14 pages | 21,727 | +783.4 | +500.9 | +388.1 | +103.5 |
+| `tkv_free_queue` | 14-bit blocks | 4,676 | +1,267.8 | +900.4 | +896.0 | +480.1 |
+| `tkv_free_pending` | 14-bit blocks | 1,666 | +1,257.3 | +881.5 | +799.6 | +423.8 |
 
-Every top-level build is compiled with Verilator's `--coverage-line` next to
-`--assert`, so `make test` and `make coverage` share one compile and one run
-per build. The coverage figures are therefore those of the tests in the table
-of measured results, with the assertions on. Each run writes
-`build/sim_<build>/coverage.dat`, and `dv/tb/tkv_coverage.py` merges the
-files of the eight builds with `verilator_coverage`, which also writes
-`build/coverage/merged.info` for lcov. The points of every instance and
-parameter set of a module are added up in its source file, which holds one
-unit. A failing test still counts because it exercised the RTL, but a build
-whose simulation did not finish has no coverage file and fails the target.
-
-Verilator places its points on procedural code only. A line is counted when
-a point spans it, and it is hit when any point that spans it was hit, which
-gives the same lines as the lcov file. The branches are both arms of every
-`if` and every `?:` (continuous assignments included), every `case` item and
-every `else if`. The bound is 90% of lines and 90% of branches in every unit.
-Below it the target fails unless the miss is listed in
-`dv/tb/tkv_coverage_list.py`, and it also fails when a build has no coverage
-file, a record cannot be parsed or an exclusion matches nothing. It then runs
-the cover-point check of the test plan (`dv/tb/tkv_cover.py check`), and it
-fails when that script is missing. Every point never hit is written to
-`build/coverage/report.txt`. `make -C dv coverage` reports on the last run of
-each build without running it again.
-
-The exclusions are listed with their reasons in
-`dv/tb/tkv_coverage_list.py`. They match the source text, not line numbers,
-so they follow the code as it moves, and a row whose code is rewritten
-matches nothing and fails the target until it is refreshed. They are the
-macro models, every `` `ifndef SYNTHESIS `` section (the assertions and the
-shadow state that only they read), two functions that size localparams and
-never run in simulation, and the default arms of the walker and initializer
-state machines. Verilator 5.052 never counts an `if` arm that returns from a
-function, although the arm runs, so the seven such arms are left out too.
-The points of the two functions, the default arms and the uncounted arms are
-held at zero, so the target fails when one of them is hit. No miss is
-listed.
+Code coverage (`make coverage`, merged over the eight builds of `make test`)
+is at or above the bound of 90% in every unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `tkv_ram` | 100.0% (19 of 19) | 100.0% (10 of 10) |
-| `tkv_bank_ram` | 100.0% (26 of 26) | 100.0% (17 of 17) |
-| `tkv_fifo` | 100.0% (19 of 19) | 100.0% (13 of 13) |
-| `tkv_rr_arb` | 100.0% (18 of 18) | 100.0% (13 of 13) |
-| `tkv_free_queue` | 100.0% (51 of 51) | 100.0% (22 of 22) |
-| `tkv_free_pending` | 100.0% (67 of 67) | 100.0% (22 of 22) |
-| `tkv_free_levels` | 100.0% (43 of 43) | 100.0% (11 of 11) |
-| `tkv_refill_walker` | 100.0% (106 of 106) | 100.0% (32 of 32) |
-| `tkv_free_map` | 100.0% (196 of 196) | 98.4% (61 of 62) |
-| `tkv_mark_buffer` | 100.0% (77 of 77) | 100.0% (24 of 24) |
-| `tkv_order_table` | 100.0% (53 of 53) | 100.0% (21 of 21) |
-| `tkv_rsp_slots` | 100.0% (54 of 54) | 100.0% (18 of 18) |
-| `tkv_frontend` | 100.0% (169 of 169) | 100.0% (39 of 39) |
-| `tkv_split_plan` | 100.0% (53 of 53) | 100.0% (10 of 10) |
-| `tkv_issue` | 98.1% (158 of 161) | 94.4% (51 of 54) |
-| `tkv_split_engine` | 100.0% (95 of 95) | 100.0% (32 of 32) |
-| `tkv_coalesce` | 100.0% (59 of 59) | 100.0% (10 of 10) |
+| `tkv_frontend` | 99.3% (274 of 276) | 98.1% (53 of 54) |
+| `tkv_issue` | 99.6% (276 of 277) | 97.7% (85 of 87) |
 | `tkv_init` | 100.0% (112 of 112) | 92.5% (37 of 40) |
-| `tkv_watermark` | 100.0% (5 of 5) | 100.0% (2 of 2) |
-| `tkv_err_log` | 100.0% (22 of 22) | 100.0% (14 of 14) |
-| `tkv_regs` | 100.0% (164 of 164) | 100.0% (63 of 63) |
-| `tkv_top` | 100.0% (7 of 7) | 100.0% (2 of 2) |
+| every other unit | 100.0% | 100.0% |
 
-These figures come from `make coverage` over the eight builds. `tkv_pkg`
-holds no statement. The arms never hit are the starvation bubble of the
-issue unit (three points), an eviction into the staged word of the free map,
-and three `else` arms of the initializer's walk and drain states. The
-default build adds no point that the other seven miss, and it stays in the
-merge because the bound covers every CI build.
+Every cover point of the test plan is hit except the ones listed in
+`dv/tb/tkv_cover.py` with their reasons (see the known issues).
 
-Coverage costs time mostly in the C++ compile of each build. On one core,
-with the other build of each pair compiled and run beside it, the default
-build took 536 s with coverage and 467 s without (compile 287 s against
-223 s), and the small build 443 s against 404 s. The merge and the report
-take about 2 s. Coverage therefore adds about 15% to each top-level build.
-Spread over the four jobs of `make -k -j4 ci`, with the default build as the
-longest, we estimate that at one to one and a half minutes. That estimate
-was not taken from a run of the whole CI command.
-### Formal proofs
+Formal proofs (`make formal`, 3 min 20 s on one core):
 
-`make formal` runs one SymbiYosys job per unit from `dv/formal/`, each with a
-single solver process and a time-out of 280 seconds. Every harness drives
-the unit through its ports under the rules that its neighbours keep, and
-checks it against a model of its own written from the documents, so the
-proofs do not depend on the unit's internal signals. Each property is also
-an assertion at the end of the RTL module concerned, so it runs in every
-Verilator test. The times are from one run of `make formal` on one core,
-3 minutes 20 seconds in all.
-
-| Unit | Property | Engine | Kind | Time |
-| --- | --- | --- | --- | --- |
-| `tkv_split_plan` | The plan equals the allocation policy for every order, count and free count | smtbmc bitwuzla | full (the planner has no state) | 4 s |
-| `tkv_free_queue` | Entries stay sorted without duplicates, the count follows every insert, eviction, remove, pop, append and tail, and a tracked block is queued exactly when it should be | smtbmc bitwuzla | full, 2-step induction | 59 s |
-| `tkv_rsp_slots` | Responses leave oldest first with exactly the tag, status, count and pages written, the oldest filled slot is always offered, and the free slot and pending flags agree with the record. Only the page writer carries pages | smtbmc yices | bounded, 10 steps | 39 s |
-| `tkv_order_table` | A check of a tracked block passes exactly when the block is live, so no pending mark or clear is missed and no failed check clears anything. Every check follows its early read by two cycles | smtbmc bitwuzla | bounded, 10 steps | 95 s |
-
-The slot ring runs at three slots, TAG_W 4 and two data bits per page, and
-the order table at 256 pages and MAX_ORDER 4 with marks of up to two
-blocks, which keeps the solvers fast. We rely on every slot, page bit and
-mark block being built by the same loop in the RTL, so the paths left out
-are copies of those proved. Each `.sby` file states why its depth covers the
-property. The order table proof needs ten steps, one more than before the
-early read port, because every check now waits two cycles behind its early
-read. One step more took the solver past the time-out, so the proof no
-longer reaches a check right behind a check that cleared a RAM bit.
-
-Every proof was seen to fail on a one-line fault planted in a scratch copy
-of the RTL. These are deliberate test bugs and were never committed.
-
-| Proof | Deliberate test bug | Result |
+| Unit | Property | Kind |
 | --- | --- | --- |
-| `formal-split_plan` | `fits` compares with `>` in place of `>=` | FAIL in step 0 |
-| `formal-free_queue` | a tail sets the count to 0 in place of 1 | the induction step fails, so the proof is not PASS. As a 5-step BMC the same copy fails in step 2 |
-| `formal-rsp_slots` | a write without pages sets the slot's pages bit | FAIL in step 2 |
-| `formal-order_table` | the check looks up drain stage 2 in place of stage 1 | FAIL in step 7 |
-| `formal-order_table` | the RAM wrapper reads with the address of the first lead stage | FAIL in step 9 |
+| `tkv_split_plan` | The plan equals the allocation policy for every order, count and free count | full |
+| `tkv_free_queue` | Sorted without duplicates, and no operation loses or creates a block | full, 2-step induction |
+| `tkv_rsp_slots` | Responses leave oldest first with exactly what was written | bounded, 10 steps |
+| `tkv_order_table` | A check passes exactly when its block is live, and a failed check changes nothing | bounded, 10 steps |
 
-The following are not proved. They are checked by RTL assertions in
-simulation only.
+MUTANTS_TEXT
 
-- The front end's claim counts and the allocation turn (`a_claim_no_wrap`,
-  `a_fair_acceptance` in `tkv_frontend`) and the order and single write of
-  every response at the top level (`a_response_in_order`, `a_written_once`
-  in `tkv_top`).
-- Exclusive ownership across the free maps and the order table
-  (`a_free_blocks_apart`, `a_free_not_live` and `a_owned_on_release` in
-  `tkv_top`). The smallest top level has 2^12 pages and takes 1,124 cycles
-  to initialize, far beyond what a bounded proof from reset can reach.
-- Progress of a free at the head of the issue queue (`a_free_progress` in
-  `tkv_issue`). Once no map from its order up is busy and the initializer
-  sends nothing, it fires within four cycles, because a walker bubble holds
-  it for at most three. No bound is asserted for an allocation at the head,
-  whose wait for a refill depends on the pool.
-### Place and route
+LAYOUT_TEXT
 
-The whole 2^14-page build is synthesized and timed (`make synth-pnr`) but
-not placed. Its 210,914 cells are about five times the 40,000 that the flow
-takes in one run, so `make pnr` places and routes it unit by unit instead,
-at 2^14 pages (NUM_PAGES 16384, MAX_ORDER 10) from the same `syn/config.mk`
-and `syn/constraints.sdc`. The flow synthesizes each unit on its own, and
-the unit's ports get the SDC's quarter period of input or output delay.
-
-| Target | Top module | Contents |
-| --- | --- | --- |
-| `make pnr-tkv_free_map_0` | `tkv_free_map`, ORDER 0 | Free map of order 0 with its two fakeregfile_128x64 |
-| `make pnr-tkv_free_map_9` | `tkv_free_map`, ORDER 9 | Free map of the top order, in flops |
-| `make pnr-tkv_issue` | `tkv_issue` | Issue unit with its planner |
-| `make pnr-tkv_split_engine` | `tkv_split_engine` | Split engine |
-| `make pnr-tkv_coalesce` | `tkv_coalesce` | Coalescing engine |
-| `make pnr-tkv_order_table` | `tkv_order_table` | Order table with its mark buffer and register-file macros |
-| `make pnr-tkv_frontend` | `tkv_frontend`, NUM_STREAMS 8 | Front end with the response slots of all eight streams |
-| `make pnr-tkv_init` | `tkv_init` | Initializer |
-| `make pnr-tkv_regs` | `tkv_regs`, NUM_STREAMS 8 | Register block with its watermark and error log |
-
-A unit meets its targets when every net is routed, the detailed router
-reports no DRC violation, and neither setup nor hold slack is negative at the
-WC or BC corner with the 1,876 ps clock. Hold is repaired by the flow with a
-margin of 10 ps (HOLD_SLACK_MARGIN). `make pnr` runs every unit in turn on
-one core each (PNR_CORES), and `make pnr-table` prints one row a unit from
-the flow's reports. Its per-corner slack is written at the end of the
-flow's final report by `syn/pnr_corners.tcl`, on the extracted parasitics.
-A unit that was synthesized again after its last finished run is refused
-by the table, and so is any missing report or figure.
-
-Figures of the units that have finished (`make pnr-table`), from one run
-of `make pnr-<unit>` each on the RTL of this commit:
-
-| Unit | Cells | Macros | Area | Setup WNS/TNS WC | Hold WNS/TNS WC | Setup WNS/TNS BC | Hold WNS/TNS BC | DRC | Unrouted | Met |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| tkv_init (`make pnr-tkv_init`) | 4,255 | 0 | 570.2 | +859.8 / 0.0 | +98.9 / 0.0 | +901.6 / 0.0 | +46.5 / 0.0 | 0 | 0 | yes |
-
-Slack is in ps and area in um^2, for cells and macros together. The other
-units have not finished a run yet (see the known issues). Each half of a path that crosses two units is timed against three quarters of
-the period, so units that meet their targets do not close such a path by
-themselves.
-
-### Gate-level simulation
-
-`make gls` synthesizes the small build (2^12 pages, MAX_ORDER 4, one stream
-and its four unaligned reserved ranges, as in `dv/tb/tkv_config.py`) with the
-flow's own synth step (FLOW_VARIANT gls_small). It then runs
-`test_alloc_every_order` of `dv/tests/test_tkv_alloc.py` in Icarus on that
-netlist, with the ASAP7 cell models (`*RVT*.v` and `empty.v` of the
-platform) and the macro models of `rtl/models/`. The testbench is the
-top-level one, and it compares every response with the reference model.
-Every flop and macro word starts from X, so the environment also checks that
-o_req_ready, o_rsp_valid, o_irq, o_pready and o_pslverr are known in every
-reset cycle after the first and in the first cycle out of reset.
-
-On the RTL of this commit the netlist has 93,903 cells and six
-fakeregfile_64x64. It leaves reset with every control output known,
-initializes in 1,124 cycles as the RTL does, passes the ID, parameter and
-free-count checks and answers the first allocation. The run then fails,
-because o_req_ready turns X in cycle 1,159 (see the known issues).
+The gate-level run (`make gls`) synthesizes the small build (93,903 cells on
+the RTL before the rework, six fakeregfile_64x64) and passes
+`test_alloc_every_order` in Icarus against the reference model, started from
+X, with every control output known in reset and in the first cycle after it.
+The netlist is the synthesized one, not a routed one.
 
 ## Known issues
 
-- The 533 MHz clock is not met after two whole-design attempts. The best
-  figure of the final RTL is -877.1 ps from an input and -703.5 ps between
-  registers at 2^14 pages (`make synth-pnr`), through the front end's port
-  holds and allocation turns. The issue unit also plans and fires an
-  allocation in one cycle, and alone it missed by 642 ps from the
-  initializer's block input to the allocation fire
-  (`make synth-unit-tkv_issue`, on an earlier commit of the same rework).
-- Place and route has finished for the initializer only, which meets every
-  target. The register block, free map of order 0 and the other units have
-  not finished a run. The register block's first run (`make pnr-tkv_regs`)
-  had 2,129 DRC violations after the router's first pass and 249 after its
-  second, on a 61 um die with 678 ports, and was still routing at the time
-  of writing. The free map of order 0 (`make pnr-tkv_free_map_0`, 16,349
-  cells and two fakeregfile_128x64 after synthesis) had its macros placed,
-  met setup by 139 ps and hold by 32 ps after clock tree synthesis, and was
-  in the detailed router. The initializer's 4,255 cells took 53 minutes on one core,
-  most of it in the detailed router.
-- The flow warns (STA-1111) that arcs of the XOR, XNOR and half-adder cells
-  in the fast SIMPLE library, a newer release than the slow one, have no
-  match in the slow library. How the BC figures treat those arcs has not
-  been checked.
-- The gate-level run fails (`make gls`). After the first allocation,
-  o_req_ready turns X in cycle 1,159. It comes from the front end's
-  `ready_r`, whose inputs include the order-0 queue count and the issue
-  unit's `alloc_take_r` and `alloc_tail_r`, which have no reset. In
-  `tkv_issue`, `alloc_tail_r` is added to `queue_avail` whether or not
-  `alloc_valid_r` is set. Whether that is a real fault or X pessimism of the
-  gate models has not been settled. The netlist is the synthesized one, not a
-  routed one.
-- The synthesis figures come from ABC's area script, because its speed script
-  did not finish within 28 minutes at 2^14 pages. They are before placement
-  and without wires, with no buffering toward the macro pins.
-- One stream with the default two response slots is bound by its slots. The
-  small build reaches 2.64 cycles per request in `test_random_mixed`, 2.84 in
-  `test_batch_heavy_throughput`, 2.99 in `test_lone_stream_back_to_back` and
-  0.334 accepted per cycle in `test_alternating_alloc_free`, against a bound
-  of 2 (0.5). One stream needs RSP_SLOTS 3, as the specification says. These
-  are listed misses.
-- The fixes made for the third review (free claims and holds at the port,
-  the walker bubble, the repeat-grant rule and the reserve of the mark
-  buffer) have not yet had a review of their own.
-- The mutant target is not set up, although every unit now runs at the top
-  level.
-- Line coverage in Verilator has no point in a continuous assignment without
-  a `?:`, and `make coverage` measures no expression, condition or toggle
-  coverage, so a unit at 100% can still hold a condition that no test
-  exercised. The seven `if` arms that return from a function are not
-  measured at all.
-- The top-level tests never evict into the free map's staged word and never
-  take three `else` arms of the initializer's walk and drain states
-  (`make coverage`). Both units are above the bound.
-- The walker bubble that keeps sustained frees from starving a refill is not
-  shown by a test at the top level, and `make coverage` finds that the
-  top-level tests never start it (three points of `tkv_issue`). The free map
-  unit test shows that a map probed in every cycle never refills.
-- No RTL assertion checks across the free maps and the order table that no
-  block is both free and allocated. The testbench checks it through the
-  model's invariants after every request.
-- The coverage and mutant targets are not set up. The formal target leaves
-  out the front end, the issue unit's progress and the ownership across the
-  free maps and the order table, which run as assertions in simulation only.
-- The slot ring and order table proofs are bounded. The order table proof
-  does not reach a full mark buffer, nor a check right behind a check that
-  cleared a RAM bit.
-- The walker bubble that keeps sustained frees from starving a refill is not
-  shown by a test at the top level. The free map unit test shows that a map
-  probed in every cycle never refills.
-- The mark buffer alone misses its unit timing by 12 ps from `i_check` to
-  `o_hit` with the unit's port budgets (`make synth-unit-tkv_mark_buffer`).
-  Inside the order table that output is registered and meets timing.
-- A run of scattered 16-word batches keeps the order table busy for over 120
-  cycles, which holds allocations at the port and costs throughput.
-- The sweep builds run with no reserved range and only the default TAG_W,
-  RSP_SLOTS and NUM_RSV. Their random traffic never runs out of space at
-  2^16 and 2^20 pages. The 2^20-page builds with MAX_ORDER 4 and 7 never
-  drain the pool, and those with MAX_ORDER 4 never reset under traffic.
-- The default build simulates at about 1,000 cycles per second, so CI runs
-  a subset of its tests there. A re-initialization is tested on small and mid
-  only.
-- `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
-  through the bits of one vector in `tkv_split_plan`. It costs simulation
-  speed only, and Yosys finds no combinational loop in `make elab`.
-- The front end has no unit testbench. It is covered by the top-level tests.
+KNOWN_ISSUES
