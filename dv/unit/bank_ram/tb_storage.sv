@@ -96,8 +96,15 @@ module tb_storage #(
       .i_rst_n(i_rst_n),
       .i_req(arb_req),
       .i_advance(arb_advance),
-      .o_grant(arb_grant),
-      .o_grant_idx(arb_grant_idx)
+      .o_grant(arb_grant)
   );
+
+  // Index of the one-hot grant
+  always_comb begin
+    arb_grant_idx = '0;
+    for (int i = 0; i < 5; i++) begin
+      if (arb_grant[i]) arb_grant_idx = 3'(i);
+    end
+  end
 
 endmodule
