@@ -55,7 +55,7 @@ coverage: top-sim
 	$(MAKE) -C dv coverage
 
 # What CI runs, with make -k -j so that the independent parts go side by side
-ci: lint test elab coverage formal
+ci: lint test elab coverage formal mutants
 
 # SymbiYosys proofs, one solver process each. sby exits nonzero on a failed,
 # undecided or timed-out proof, and the status file must then read PASS.
@@ -78,6 +78,15 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@read -r result rest < $(FORMAL_DIR)/$*/status && test "$$result" = PASS \
 	  || { echo "formal-$*: no PASS in $(FORMAL_DIR)/$*/status"; exit 1; }
 	@echo "formal-$*: PASS in $$(grep -o 'Elapsed clock time.*' $(FORMAL_DIR)/$*.log)"
+
+# Deliberate test bugs of dv/mutants/mutants.tsv, each on its own copy of
+# rtl/ and dv/ under build/mutants
+MUTANT_JOBS ?= 3
+
+.PHONY: mutants
+
+mutants:
+	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --work $(BUILD_DIR)/mutants
 
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))

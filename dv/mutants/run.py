@@ -77,15 +77,16 @@ def apply(mutant: Mutant, dest: Path) -> str | None:
 def test_command(test: str, dest: Path) -> tuple[list[str], dict[str, str]]:
     """A test is top:BUILD:REGEX or unit:NAME[:TESTCASE]."""
     parts = test.split(":")
-    env = dict(os.environ, TMPDIR="/tmp")
+    # Pytest must show the cocotb summary of a passing run too
+    env = dict(os.environ, TMPDIR="/tmp", PYTEST_ADDOPTS="-s")
     if parts[0] == "top" and len(parts) == 3:
         command = ["make", "--no-print-directory", "-C", str(dest / "dv"), f"test-{parts[1]}",
-                   f"COCOTB_TEST_FILTER='{parts[2]}'"]
+                   f"COCOTB_TEST_FILTER='{parts[2]}'", "TKV_COVERAGE=0"]
         return command, env
     if parts[0] == "unit" and len(parts) in (2, 3):
         if len(parts) == 3:
             env["TESTCASE"] = parts[2]
-            env["PYTEST_ADDOPTS"] = f"-k {parts[2]}"
+            env["PYTEST_ADDOPTS"] = f"-s -k {parts[2]}"
         command = ["make", "--no-print-directory", "-C", str(dest / "dv" / "unit" / parts[1]), "test",
                    f"BUILD_DIR={dest / 'build' / 'unit' / parts[1]}"]
         return command, env
@@ -172,8 +173,8 @@ def main() -> int:
     base = args.work / "base"
     copy_tree(base)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = list(pool.map(lambda test: (test, run_test(test, base, base / f"{test.replace(':', '_')}.log")),
-                                  tests))
+        baselines = list(pool.map(lambda item: (item[1], run_test(item[1], base, base / f"{item[0]:02d}.log")),
+                                  enumerate(tests)))
     for test, outcome in baselines:
         print(f"baseline  {test:<50} {outcome}")
         if outcome != "passed":
