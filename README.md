@@ -78,7 +78,8 @@ The ports, registers and behaviour are specified in
 
 ## Testing
 
-The test command is `make -k -j4 ci`, which runs four targets. `.ci/run`
+The test command is `make -k -j4 ci`, which runs `lint`, `test`, `elab`,
+`coverage`, `formal` and `mutants`. `.ci/run`
 installs cocotb and pytest in a virtual environment and then runs it.
 
 | Target | What it runs |
@@ -88,6 +89,7 @@ installs cocotb and pytest in a virtual environment and then runs it.
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
 | `make formal` | SymbiYosys proofs of four units (see below), which fail on a failed, undecided or timed-out proof |
+| `make mutants` | Thirty deliberate one-line faults, each on its own copy of the RTL against the test named for it, which fails on a survivor (see below) |
 | `make synth` | Synthesis and post-synthesis timing on ASAP7, outside CI (`synth-pnr` at 2^14 pages, `synth-default` at full size, `synth-hier-pnr` for the per-unit table) |
 | `make -C dv sweep` | Every corner of the parameter ranges (2^12, 2^16, 2^20 pages x MAX_ORDER 4, 7, 10 x 1, 5, 8 streams), outside CI |
 
@@ -278,8 +280,51 @@ simulation only.
   it for at most three. No bound is asserted for an allocation at the head,
   whose wait for a refill depends on the pool.
 
+## Mutants
+
+`make mutants` plants thirty deliberate one-line faults, one at a time, each
+on its own copy of `rtl/` and `dv/` under `build/mutants`, and runs the test
+named for it in `dv/mutants/mutants.tsv`. The table gives the old and new
+text of every fault, and its header says how the lines were drawn with
+`shuf` from the candidates that `dv/mutants/candidates.py` lists, 15 control
+lines and 15 data lines, so the draw can be repeated. Before any fault is
+applied, every test named in the table must pass on an unmodified copy.
+
+A fault is killed only when the cocotb summary shows a failed test, which
+includes the testbench's cycle watchdog and an RTL assertion that stops the
+simulation. A copy that does not elaborate, a crash without a summary or a
+wall-clock time-out (1,500 s) is no kill. The target fails on any survivor,
+on a stale row whose line no longer holds the old text, and unless the table
+holds exactly 30 rows with at most two waived, each with its reason.
+`MUTANT_JOBS` (3 by default) sets how many copies run side by side.
+
+The one run of `make mutants` on this table took 26 min 25 s with
+MUTANT_JOBS 3 on a machine shared with other jobs, baseline included, and it
+failed. Of the 15 control faults 14 were killed and one survived (c08). Of
+the 15 data faults 10 were killed and three survived (d01, d02, d13), and two
+(d12, d15) failed their first test on the scoreboard but then ended in an
+abort without a cocotb summary, which does not count as a kill. Eleven kills
+came from unit tests and thirteen from top-level tests on the small and chain
+builds, most of them through an RTL assertion. After that run c08 and d02
+were waived with the reasons in the table, so the next run still fails on
+d01, d13, d12 and d15 (see the known issues). Eleven rows still name a list
+of top-level tests rather than the single fastest one, which makes the target
+slower than it needs to be.
+
 ## Known issues
 
+- `make mutants` fails. d01 (the fit of a batch taken from the spare room
+  before the request's own claim) survives every test tried on the chain
+  build, and d13 (the source order of a plan that does not fit) survives the
+  planner's unit test. Neither has a directed test or an equivalence proof
+  yet. d12 and d15 are caught by the scoreboard, but the RTL assertion that
+  fires next aborts Verilator without a cocotb summary. The waivers of c08
+  and d02 rest on reading the RTL and are not proved with eqy.
+- `test_random_mixed` fails on the small build at 2.023 cycles per request
+  against 2 in its back-to-back phase, with no row in the known-miss table.
+- An RTL assertion stops the simulation with `$stop`, so every later test of
+  the same run fails too, and a top-level failure says nothing about those
+  tests.
 - The 533 MHz clock is not met after two whole-design attempts. The best
   figure of the final RTL is -877.1 ps from an input and -703.5 ps between
   registers at 2^14 pages (`make synth-pnr`), through the front end's port
@@ -306,8 +351,6 @@ simulation only.
 - The fixes made for the third review (free claims and holds at the port,
   the walker bubble, the repeat-grant rule and the reserve of the mark
   buffer) have not yet had a review of their own.
-- The formal and mutant targets are not set up, although every unit now runs
-  at the top level.
 - Line coverage in Verilator has no point in a continuous assignment without
   a `?:`, and `make coverage` measures no expression, condition or toggle
   coverage, so a unit at 100% can still hold a condition that no test
@@ -323,7 +366,7 @@ simulation only.
 - No RTL assertion checks across the free maps and the order table that no
   block is both free and allocated. The testbench checks it through the
   model's invariants after every request.
-- The coverage and mutant targets are not set up. The formal target leaves
+- The formal target leaves
   out the front end, the issue unit's progress and the ownership across the
   free maps and the order table, which run as assertions in simulation only.
 - The slot ring and order table proofs are bounded. The order table proof
