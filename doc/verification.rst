@@ -1,0 +1,179 @@
+Tilefish-KVPA verification and sign-off
+=======================================
+
+The allocator is verified against one transaction-level reference model,
+``dv/model/tkv_model.py``, written from ``interface.rst``. Every response
+of every top-level test is compared with the model, and the model's
+invariants (no two live allocations overlap, free plus live capacity is the
+pool, and a pool freed whole returns to its initial maximal blocks) are
+checked after every request. The bounds of the requirements are checked by
+every test that can measure them, and a miss fails the test unless it is
+listed with its reason in ``dv/tb/tkv_targets.py``. This page describes what
+each make target checks and what it leaves out. The figures themselves are
+in the README.
+
+Top-level and unit tests
+------------------------
+
+``make test`` runs the unit testbenches under ``dv/unit``, the model's own
+tests and the cocotb tests under ``dv/tests`` on the eight builds of
+``dv/tb/tkv_config.py``, with every RTL assertion on. The builds cover the
+corners of the parameter ranges that CI can afford: the full size with eight
+streams, one stream with the default and with a single slot, the shortest
+maps with eight streams, sixteen-bit tags with eight reserved ranges at the
+edges, a pool that is reserved whole, and a build compiled and run from a
+random initial state. ``make -C dv targets`` prints every figure with its
+bound. Latency is counted from the accepting edge to the first cycle with the
+response valid. The tests also measure the wait at the port and the time from
+the first cycle of ``i_req_valid`` to the response, and they check the hold of
+the allocation turn against the bound ``H`` of ``interface.rst``.
+
+``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
+operation, order and status at the port, batch counts 1 to 16, a batch
+refused after a partial find, each corner case of the requirements, one
+point for each row of ``design_review.rst``, contention of 1 to NUM_STREAMS
+requests in flight from the interval-overlap statistic of *Development of
+Scenario-Based Fault Injection Platform and Its Application Study*,
+Section 3, a response held back on each stream, and a reset or REINIT with a
+request inside at every age up to the longest latency seen. A point that no
+build hits fails ``make coverage`` unless it is listed in the file's
+known-issue table with its reason.
+
+Code coverage
+-------------
+
+Every top-level build is compiled with Verilator's ``--coverage-line``, so
+``make test`` and ``make coverage`` share one compile and one run per build.
+``dv/tb/tkv_coverage.py`` merges the eight ``coverage.dat`` files and adds up
+the points of every instance and parameter set of a module in its source
+file. A line counts when a point spans it. The branches are both arms of
+every ``if`` and ``?:``, every ``case`` item and every ``else if``. The bound
+is 90% of lines and of branches in every unit, and the target fails below it,
+on a build without a coverage file, on a record it cannot parse and on an
+exclusion that matches nothing.
+
+The exclusions are listed with their reasons in
+``dv/tb/tkv_coverage_list.py`` and match the source text, not line numbers.
+They are the macro models, every ```ifndef SYNTHESIS`` section, two
+functions that only size localparams, the default arms of the walker and
+initializer state machines, and the ``if`` arms that return from a function,
+which Verilator 5.052 never counts although they run. The points of the
+functions and default arms are held at zero, so the target fails when one is
+hit. Verilator has no point in a continuous assignment without ``?:``, and no
+expression or toggle coverage is measured, so a unit at 100% can still hold a
+condition that no test exercised.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys job per unit from ``dv/formal``, each
+with one solver process. Every harness drives its unit through the ports
+under the rules that the neighbours keep and checks it against a small model
+written from the documents. Each property is also an assertion at the end of
+the RTL module, so it runs in every Verilator test.
+
+=================  ===============================================  ==================
+Unit               Property                                         Kind
+=================  ===============================================  ==================
+tkv_split_plan     The plan equals the allocation policy for every  full (no state)
+                   order, count and free count at MAX_ORDER 4
+tkv_free_queue     Entries stay sorted without duplicates, and no   full, 2-step
+                   insert, eviction, remove, pop, append or tail    induction
+                   loses or creates a block
+tkv_rsp_slots      Responses leave oldest first with exactly what   bounded, 10 steps
+                   was written, and the oldest filled slot is
+                   always offered
+tkv_order_table    A check of a tracked block passes exactly when   bounded, 10 steps
+                   it is live, so no pending mark or clear is
+                   missed and a failed check clears nothing
+=================  ===============================================  ==================
+
+The slot ring runs at three slots with narrow pages and tags, and the order
+table at 256 pages and MAX_ORDER 4 with marks of up to two blocks. Every slot,
+page bit and mark block is built by the same loop in the RTL, so the parts
+left out are copies of those proved. Each ``.sby`` file states why its depth
+covers the property. The order-table proof starts traffic at step 4 and so
+does not reach a full mark buffer or a check right behind a check that
+cleared a RAM bit, because depth 11 timed out. Every proof was seen to fail
+on a one-line fault planted in a scratch copy of the RTL.
+
+These properties are not proved and run as RTL assertions in simulation
+only: the front end's claim counts and fairness (``a_claim_no_wrap``,
+``a_fair_acceptance``), the order and single write of every response at the
+top (``a_response_in_order``, ``a_written_once``), ownership across the free
+maps and the order table (``a_free_blocks_apart``, ``a_free_not_live``,
+``a_owned_on_release`` in ``tkv_top``), and the progress of a free in the
+issue slot (``a_free_progress``). The smallest top level takes 1,124 cycles to
+initialize, far beyond what a bounded proof from reset reaches.
+
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` over ``dv/mutants/mutants.tsv``.
+The table holds thirty one-line faults that are deliberate test bugs, each
+with its file, line, old text, new text and the test that catches it. The
+lines were drawn once with ``shuf``, half from control logic, as the table's
+header records. The runner copies ``rtl/`` and ``dv/`` for every fault,
+applies it to the copy, checks that the copy still elaborates, and runs the
+named test there. A fault counts as killed only when the test reports a
+failure, and the testbench's cycle watchdog is such a failure. A build error,
+a crash without a test summary or a wall-clock time-out is no kill and fails
+the target, as does a test that fails on the unmodified copy, a line that no
+longer holds its old text, or more than two waived faults.
+
+Parameter sweep
+---------------
+
+``make -C dv sweep`` builds the 27 corners of 2^12, 2^16 and 2^20 pages,
+MAX_ORDER 4, 7 and 10 and 1, 5 and 8 streams, with the default RSP_SLOTS, and
+``make -C dv sweep-targets`` prints their figures. A build whose pool starts
+with more than 8,192 top-order blocks runs only the tests that never drain
+the pool, and the 2^20-page builds with MAX_ORDER 4 run ``test_random_mixed``
+alone, because they take 262,312 cycles to initialize. The sweep runs outside
+CI. On two cores (``make -C dv -k -j2 sweep COMPILE_JOBS=1``) it takes about
+90 minutes.
+
+Synthesis and layout
+--------------------
+
+``make synth-pnr`` and ``make synth-default`` run the stock OpenROAD flow's
+synthesis on ASAP7 and time the netlist at the slow corner with the 1,876 ps
+clock and a quarter of the period on every port. Before placement no net
+carries a buffer, so the full-size figure is taken after the flow's resizer
+step instead (``make synth-resized-default``, which runs up to
+``3_4_place_resized`` with the floorplan and placement settings of the
+Makefile and times the placed netlist with the same SDC).
+
+``make pnr`` places and routes the design unit by unit at 2^14 pages, from
+one ``syn/config.mk`` and one ``syn/constraints.sdc``, because the whole
+2^14-page build is about five times the 40,000 cells that the flow takes in
+one run. The whole build is synthesized and timed but not placed. Every
+unit's ports get the quarter period of input or output delay, so each half
+of a path that crosses two units is timed against three quarters of the
+period, and units that meet their targets do not close such a path by
+themselves. A unit meets its targets when every net is routed, the router
+reports no DRC violation, and neither setup nor hold slack is negative at the
+WC or BC corner. ``make pnr-table`` prints one row a unit from the flow's
+reports and fails on a missing report or figure or on figures older than the
+unit's netlist.
+
+=========================  ==================================================
+Target                     Contents
+=========================  ==================================================
+``pnr-tkv_free_map_0``     Free map of order 0 with its two register files
+``pnr-tkv_free_map_9``     Free map of the top order, in flops
+``pnr-tkv_issue``          Issue unit with its two planners
+``pnr-tkv_split_engine``   Split engine
+``pnr-tkv_coalesce``       Coalescing engine
+``pnr-tkv_order_table``    Order table with its mark buffer and macros
+``pnr-tkv_frontend``       Front end with the response slots of all streams
+``pnr-tkv_init``           Initializer
+``pnr-tkv_regs``           Register block with its watermark and error log
+=========================  ==================================================
+
+``make gls`` synthesizes the small build with the flow's synth step and runs
+``test_alloc_every_order`` on the netlist in Icarus, with the ASAP7 cell
+models and the macro models of ``rtl/models``. Every flop and macro word
+starts from X, and the environment checks that ``o_req_ready``,
+``o_rsp_valid``, ``o_irq``, ``o_pready`` and ``o_pslverr`` are known in every
+reset cycle after the first and in the first cycle out of reset.
