@@ -23,6 +23,10 @@ RUN_TIMEOUT = 1500
 
 SUMMARY = re.compile(r"TESTS=(\d+)\s+PASS=(\d+)\s+FAIL=(\d+)")
 
+# A test that failed, or an RTL assertion that stopped the simulation, before
+# the run could print its summary
+FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed|%Error: \S+: Assertion failed in ")
+
 
 @dataclass(frozen=True)
 class Mutant:
@@ -111,7 +115,7 @@ def run_test(test: str, dest: Path, log: Path) -> str:
     log.write_text(output, encoding="utf-8")
     summaries = SUMMARY.findall(output)
     if not summaries or sum(int(total) for total, _, _ in summaries) == 0:
-        return "error"
+        return "failed" if FAILED_TEST.search(output) else "error"
     if sum(int(failed) for _, _, failed in summaries) > 0:
         return "failed"
     return "passed" if done.returncode == 0 else "error"

@@ -339,3 +339,37 @@ async def test_lone_stream_slots_full(dut):
 
     await env.free_all()
     await env.finish()
+
+
+@tkv_test()
+async def test_lone_batch_after_repeat(dut):
+    """A lone stream gets a repeat grant after a request that claims nothing
+    at order 0, and the request taken on the repeat is a batch of 16 there,
+    whose claim reaches the port a cycle late. The batch right behind it
+    needs the same 16 queue entries, so it must wait at the port for the
+    walker and still be answered within the bound after its acceptance."""
+    env = await Env.create(dut, seed=97, budget=300_000, name="lone batch after repeat")
+
+    # Forty free order-0 blocks with live buddies, nothing free above order 0
+    await drain_pool(env)
+    blocks = 40
+    base = usable_region(env, 128)
+    await make_region(env, base, 2 * blocks, 0)
+    await free_blocks(env, [base + 2 * i + 1 for i in range(blocks)], 0)
+    await env.check_free_counts()
+    await env.cycles(64)
+
+    # An allocation of order 1, then two batches of 16 at order 0, back to back
+    start = len(env.scoreboard.history)
+    env.send(Request(Op.ALLOC, order=1, gap=0), 0)
+    for _ in range(2):
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    await env.settle()
+    tickets = env.scoreboard.history[start:]
+    cycles = [t.accept_cycle for t in tickets]
+    dut._log.info("accepted at cycles %s, latencies %s", cycles, [t.latency for t in tickets])
+    for ticket in tickets[1:]:
+        env.expect(ticket, Status.OK)
+
+    await env.free_all()
+    await env.finish()

@@ -416,6 +416,9 @@ class Bench:
                     f"cycle {self.cycle}: check order {order} page {page}: "
                     f"got {STATUS_NAMES.get(got, got)}, expected {STATUS_NAMES[expect]}"
                 )
+            # The check writes its word back in this cycle, so it is pending
+            if as_int(dut.o_idle.value) != 0:
+                self.failures.append(f"cycle {self.cycle}: o_idle high in the status cycle of a check")
 
         busy = as_int(dut.o_busy.value)
         if busy is None:
