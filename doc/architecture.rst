@@ -1803,17 +1803,36 @@ Area by unit
 ------------
 
 Cells of each unit without its submodules, from ``make synth-hier-pnr`` at
-2^14 pages and 8 streams, on the RTL before the plan stage and the staged
-bank reads. A unit with several instances is given with the sum over them.
+2^14 pages and 8 streams. A unit with several
+instances is given with the sum over them. The hierarchical run keeps every
+module boundary, so its total of 228,040 cells is above the 198,589 of the
+flat ``make synth-pnr``. Before the rework the free queues took 64,030
+cells, the response slots 57,445, the pending buffers 19,478 and the mark
+buffer 21,257.
 
-==========================  =========  ===========
-Unit                        Instances  Cells      
-==========================  =========  ===========
-``tkv_free_queue``          10         64,030
-``tkv_rsp_slots``           8          57,445
-``tkv_free_map``            10         42,624
-``tkv_mark_buffer``         1          21,257
-``tkv_free_pending``        10         19,478
-``tkv_bank_ram``            22         18,082
-``tkv_split_engine``        1          13,946
-==========================  =========  ===========
+==========================  =========  ========  ========  ======
+Unit                        Instances  Cells     Flops     Macros
+==========================  =========  ========  ========  ======
+``tkv_free_map``            10         41,153    2,716     0
+``tkv_free_queue``          10         32,168    1,720     0
+``tkv_rsp_slots``           8          27,282    5,440     0
+``tkv_mark_buffer``         1          19,896    2,219     0
+``tkv_bank_ram``            22         18,518    3,288     0
+``tkv_split_engine``        1          14,070    754       0
+``tkv_issue``               1          13,686    937       0
+``tkv_free_pending``        10         12,851    1,195     0
+``tkv_frontend``            1          10,938    907       0
+``tkv_refill_walker``       10         5,558     383       0
+``tkv_watermark``           1          5,200     600       0
+``tkv_order_table``         1          4,852     271       0
+``tkv_init``                1          4,148     541       0
+``tkv_regs``                1          3,513     499       0
+``tkv_free_levels``         10         3,375     324       0
+``tkv_err_log``             1          3,315     490       0
+``tkv_split_plan``          2          2,693     0         0
+``tkv_ram``                 10         1,622     76        12
+``tkv_fifo``                1          1,242     221       0
+``tkv_coalesce``            1          1,189     169       0
+``tkv_top``                 1          681       0         0
+``tkv_rr_arb``              1          90        8         0
+==========================  =========  ========  ========  ======
