@@ -172,7 +172,7 @@ Plan field      Meaning
 ``count``       Requested number of blocks ``N`` (1 for a single allocation)
 ``take[j]``     Blocks popped from order ``j``, at most 16, 8, 4, 2 and 1
                 for ``j = k, k+1, k+2, k+3`` and above
-``src_order``   Highest order popped
+``src_order``   Highest order popped, or ``order`` when the plan does not fit
 ``src_used``    Order-``k`` parts used of the last block popped there
 ``read_top``    ``src_order`` when the plan fits, MAX_ORDER-1 otherwise
 ==============  =========================================================

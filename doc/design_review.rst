@@ -399,9 +399,11 @@ Fourth review
        acceptance. A registered plan that takes only from its own order,
        with more blocks there than it needs, stays current through an older
        merge, so the allocation fires three cycles after the free as before.
-     - ``test_alternating_alloc_free``, ``test_random_mixed`` and
-       ``test_batch_heavy_throughput`` on the one-stream builds (throughput
-       checked)
+     - ``test_lone_batch_after_repeat`` (a batch right behind a repeat),
+       ``test_alternating_alloc_free``, and ``test_random_mixed`` and
+       ``test_batch_heavy_throughput`` on the one-stream builds, where one
+       stream still misses the throughput bound and is listed (see the
+       README)
    * - U5
      - The mark reserve was counted as nine. The issue slot was counted as a
        fire stage and again as a slot, and the grant on top of a queue-room

@@ -87,7 +87,7 @@ KNOWN_MISSES: list[KnownMiss] = [
 # the worst values of their 2^12-page builds
 SWEEP_ONE_STREAM = (
     ("test_random_mixed", "2.011 to 2.026 cycles per request at 2^12 pages"),
-    ("test_lone_stream_back_to_back", "2.421 cycles per request at 2^12 pages"),
+    ("test_lone_stream_back_to_back", "2.411 to 2.421 cycles per request at 2^12 pages"),
 )
 for _build in BUILDS.values():
     if _build.sweep and _build.num_streams == 1:

@@ -109,6 +109,7 @@ def check_plan_outputs(dut, order: int, count: int, counts: list[int]) -> bool:
     if not expected.fits:
         assert take == [0] * ORDERS_MAX, label
         assert read(dut.o_read_top) == MAX_ORDER - 1, label
+        assert read(dut.o_src_order) == order, label
         assert read(dut.o_tail_mask) == 0, label
         assert read(dut.o_read_mask) == 0, label
         return False
