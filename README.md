@@ -40,7 +40,8 @@ wrong-order frees without changing state. HBM itself is outside the block.
   batch is never starved.
 - Allocations are planned one cycle ahead of their fire into an issue slot,
   and large leaf and order-table arrays are read two cycles ahead from the
-  free's early read, so the design closes at 533 MHz at 2^14 pages.
+  free's early read, so the 2^14-page build meets 533 MHz before
+  placement.
 - Reserved ranges, which may be unaligned, overlapping, empty or beyond the
   pool. The initializer builds the maximal free blocks around them after reset
   and on CTRL.REINIT.
@@ -155,11 +156,10 @@ slow corner, 1,876 ps, with a quarter of the period on every port.
 | Build | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | 2^14 pages, before placement (`make synth-pnr`) | 198,589 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 27,519 | 22,327 | +201.7 | +561.1 | +968.0 |
-| 2^20 pages, after the resizer (`make synth-resized-default`) | FULLSIZE_ROW |
+| 2^20 pages, after the resizer (`make synth-resized-default`) | not yet measured on this RTL (see the known issues) | | | | | | |
 
 The worst path of the 2^14-page build runs in the issue unit from the count
 change of the allocation in X1 to the slot's read mask, 44 cells deep.
-FULLSIZE_TEXT
 
 Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC):
 
@@ -196,16 +196,108 @@ Formal proofs (`make formal`, 3 min 20 s on one core):
 | `tkv_rsp_slots` | Responses leave oldest first with exactly what was written | bounded, 10 steps |
 | `tkv_order_table` | A check passes exactly when its block is live, and a failed check changes nothing | bounded, 10 steps |
 
-MUTANTS_TEXT
+Mutants (`make mutants`): of the thirty deliberate one-line faults in
+`dv/mutants/mutants.tsv`, all 15 control faults and 13 of the 15 data faults
+are killed, 13 by unit tests and 15 by one top-level test each on the small
+or chain build. Two data faults are waived with their reasons in the table:
+a reset value that is never read (d02) and a timing-only change of the lone
+stream's fit (d01, see the known issues).
 
-LAYOUT_TEXT
+Place and route (`make pnr`) runs unit by unit at 2^14 pages. The whole
+2^14-page build is synthesized and timed but not placed, because it is about
+five times the 40,000 cells that the flow takes in one run. Figures of the
+units that have finished (`make pnr-table`):
 
-The gate-level run (`make gls`) synthesizes the small build (93,903 cells on
-the RTL before the rework, six fakeregfile_64x64) and passes
+| Unit | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `tkv_init` (`make pnr-tkv_init`) | 4,255 | +859.8 | +98.9 | +901.6 | +46.5 | 0 | 0 |
+
+Slack is in ps and every TNS is zero. The initializer's RTL is unchanged by
+the timing rework. The other units are listed in the known issues.
+
+The gate-level run (`make gls`) synthesizes the small build (95,428 cells,
+six fakeregfile_64x64) and passes
 `test_alloc_every_order` in Icarus against the reference model, started from
 X, with every control output known in reset and in the first cycle after it.
 The netlist is the synthesized one, not a routed one.
 
 ## Known issues
 
-KNOWN_ISSUES
+- The full-size build (2^20 pages) has not been timed on this RTL after
+  the flow's resizer (`make synth-resized-default`), so the 533 MHz clock is
+  shown at 2^14 pages only. Its last figure, on the RTL before the timing
+  rework and without buffering, was -5,003.7 ps between registers
+  (`make synth-default`), most of it on unbuffered nets to the read address
+  pins of the 128 order-0 register files, which the grouped reads now
+  register per group of 16.
+- One stream misses the aggregate throughput of one request every two
+  cycles. The port decides every grant from the payload registered a cycle
+  earlier, so a lone stream is accepted at most every other cycle unless a
+  repeat grant is given, and every cycle in which it is held for queue
+  entries or a busy map puts it below the bound. The small build reaches
+  2.023 cycles per request in `test_random_mixed` and 2.215 in
+  `test_batch_heavy_throughput`, and the one-stream corners of the sweep
+  2.011 to 2.026 and 2.411 to 2.421 in `test_lone_stream_back_to_back` at
+  2^12 pages.
+  These are listed misses. Builds with two or more streams meet the bound.
+- Place and route is not complete. Only the initializer has a finished,
+  clean layout. The coalescing engine's layout failed twice at pin
+  placement, with 947 ports on a die sized for its 1,200 cells
+  (`make pnr-tkv_coalesce`, at 40% and at 30% utilization). The issue unit,
+  the split engine and the top-order free map were still routing on this RTL,
+  and the order table, the front end, the order-0 free map and the register
+  block have not been run on it.
+- The full parameter sweep has not been run on the final RTL. Its last run
+  of all 27 corners was on the RTL before the timing rework, where every
+  bound was met except the one-stream throughput, then limited by two
+  response slots. On the final RTL only the nine 2^12-page corners were run
+  (90 tests, every response correct, and only the one-stream throughput
+  misses above). The sweep builds use no reserved range and only the default
+  TAG_W, RSP_SLOTS and NUM_RSV, never run out of space at 2^16 and 2^20
+  pages, and at 2^20 pages with MAX_ORDER 4 and 7 never drain the pool.
+- The formal target proves four units. The front end's claims and fairness,
+  the progress of the issue slot and ownership across the free maps and the
+  order table are checked by RTL assertions in simulation only, because the
+  smallest top level needs 1,124 cycles of initialization. The slot ring and
+  order-table proofs are bounded, and the order-table proof reaches neither a
+  full mark buffer nor a check right behind a check that cleared a RAM bit.
+- Seven cover points of the test plan are never hit at the top level and are
+  listed in `dv/tb/tkv_cover.py`: the area and documentation findings R8 and
+  T12, which have no simulation situation, the races T1, T4, T5 and T6, which
+  only the unit tests can place, and T10, a batch refused right behind a
+  higher batch, which the reworked pipeline no longer produces from the
+  traffic of `test_batch_heavy_throughput`.
+- Two of the thirty mutants are waived rather than killed. d02 changes a
+  reset value that is never read. d01 lets the lone stream's fit ignore the
+  claim in acceptance when the room left is 1 to 15 entries, which can admit
+  a request that then waits inside for queue entries, and no test builds that
+  case yet. Both reasons come from reading the RTL, not from a proof.
+- `make coverage` measures lines and branches only. Verilator has no point
+  in a continuous assignment without `?:`, and the `if` arms that return from
+  a function are not counted at all.
+- `test_refill_under_frees` has not been shown to fail without the walker
+  bubble, because the port already holds the frees that would starve the
+  refill. The free map unit test shows that a map probed in every cycle never
+  refills.
+- The port-hold bound is checked with the refill time of the interface's
+  2^20-page example (21 cycles) at every size.
+- The mark buffer cuts saved no area: 21,727 cells against 21,375 before,
+  with one entry fewer (`make synth-unit-tkv_mark_buffer`).
+- A run of scattered 16-word batches keeps the order table busy for over 120
+  cycles, which holds allocations at the port and costs throughput.
+- An in-flight walker take is dropped by any insert below its word, even one
+  that goes to the queue, and a free that moves into the issue slot while a
+  map it touches is busy is read early only once the map is idle, a cycle
+  later. Both cost cycles only.
+- The chain build's free latency is at its bound, 16 of 16 cycles.
+- The flow warns (STA-1111) that arcs of the XOR, XNOR and half-adder cells
+  of the fast SIMPLE library have no match in the slow library. How the BC
+  figures treat them has not been checked.
+- The default build simulates at about 1,000 cycles per second, so CI runs a
+  subset of its tests there.
+- `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
+  through the bits of one vector in `tkv_split_plan`. It costs simulation
+  speed only, and Yosys finds no combinational loop in `make elab`.
+- The front end has no unit testbench. It is covered by the top-level tests.
+- A build folder is not rebuilt when `dv/tb/tkv_config.py` changes its
+  parameters, so a stale `build/sim_<build>` must be removed by hand.
