@@ -98,12 +98,4 @@ module tb_storage #(
       .o_grant(arb_grant)
   );
 
-  // Index of the one-hot grant
-  always_comb begin
-    arb_grant_idx = '0;
-    for (int i = 0; i < 5; i++) begin
-      if (arb_grant[i]) arb_grant_idx = 3'(i);
-    end
-  end
-
 endmodule
