@@ -103,6 +103,15 @@ KNOWN_UNHIT = {
     "review.T10": "the traffic of test_batch_heavy_throughput no longer lines up a refused BATCH right behind a higher"
     " BATCH in the reworked pipeline, and no directed test makes it yet",
 }
+# A reset at age A needs a request that is answered A+2 or more cycles after
+# its acceptance. test_reset_at_every_age finds such requests up to age 14,
+# and only the worst batch and free cases of other tests answer later, up to
+# the free bound of 28 cycles.
+for _age in range(15, 27):
+    KNOWN_UNHIT[f"in_flight_at_reset.{_age}"] = (
+        "test_reset_at_every_age never has a request inside this long, which only the worst batch and free cases"
+        " of other tests reach"
+    )
 for _name in KNOWN_UNHIT:
     if _name not in POINTS:
         raise KeyError(f"known unhit point {_name!r} is not registered")

@@ -261,12 +261,14 @@ The netlist is the synthesized one, not a routed one.
   smallest top level needs 1,124 cycles of initialization. The slot ring and
   order-table proofs are bounded, and the order-table proof reaches neither a
   full mark buffer nor a check right behind a check that cleared a RAM bit.
-- Seven cover points of the test plan are never hit at the top level and are
+- Cover points of the test plan that are never hit at the top level are
   listed in `dv/tb/tkv_cover.py`: the area and documentation findings R8 and
   T12, which have no simulation situation, the races T1, T4, T5 and T6, which
   only the unit tests can place, and T10, a batch refused right behind a
   higher batch, which the reworked pipeline no longer produces from the
-  traffic of `test_batch_heavy_throughput`.
+  traffic of `test_batch_heavy_throughput`. Resets at 15 cycles or more
+  after an acceptance are listed too, because `test_reset_at_every_age`
+  never has a request inside that long.
 - Two of the thirty mutants are waived rather than killed. d02 changes a
   reset value that is never read. d01 lets the lone stream's fit ignore the
   claim in acceptance when the room left is 1 to 15 entries, which can admit
