@@ -137,9 +137,9 @@ of the requirements.
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
 | Allocation latency (cycles) | 20 | 12 | 13 | 11 | 15 | 13 |
-| Batch latency (cycles) | 20 | 12 | 15 | 14 | 14 | 14 |
+| Batch latency (cycles) | 20 | 12 | 17 | 14 | 14 | 14 |
 | Batch right behind a batch (cycles) | 20 | 16 | 13 | 12 | 15 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 16 of 28 | 16 of 28 | 15 of 16 | 16 of 16 | 14 of 22 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 16 of 28 | 18 of 28 | 15 of 16 | 16 of 16 | 14 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
 | Cycles per accepted request, worst test | 2 | 1.374 | 1.624 | 2.215 (listed) | 1.902 | not judged |
 | Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
