@@ -211,9 +211,11 @@ units that have finished (`make pnr-table`):
 | Unit | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tkv_init` (`make pnr-tkv_init`) | 4,255 | +859.8 | +98.9 | +901.6 | +46.5 | 0 | 0 |
+| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 5,823 | +149.6 | +63.2 | +730.4 | +32.6 | 0 | 0 |
 
-Slack is in ps and every TNS is zero. The initializer's RTL is unchanged by
-the timing rework. The other units are listed in the known issues.
+Slack is in ps and every TNS is zero. The top-order free map ran on the RTL
+of this commit, and the initializer's RTL is unchanged by the timing rework.
+The other units are listed in the known issues.
 
 The gate-level run (`make gls`) synthesizes the small build (95,428 cells,
 six fakeregfile_64x64) and passes
@@ -240,11 +242,12 @@ The netlist is the synthesized one, not a routed one.
   2.011 to 2.026 and 2.411 to 2.421 in `test_lone_stream_back_to_back` at
   2^12 pages.
   These are listed misses. Builds with two or more streams meet the bound.
-- Place and route is not complete. Only the initializer has a finished,
-  clean layout. The coalescing engine's layout failed twice at pin
+- Place and route is not complete. Only the initializer and the top-order
+  free map have finished, clean layouts. The coalescing engine's layout failed twice at pin
   placement, with 947 ports on a die sized for its 1,200 cells
-  (`make pnr-tkv_coalesce`, at 40% and at 30% utilization). The issue unit,
-  the split engine and the top-order free map were still routing on this RTL,
+  (`make pnr-tkv_coalesce`, at 40% and at 30% utilization). The issue unit
+  (2,184 violations after the router's first pass) and the split engine were
+  still in the detailed router on this RTL,
   and the order table, the front end, the order-0 free map and the register
   block have not been run on it.
 - The full parameter sweep has not been run on the final RTL. Its last run
