@@ -199,8 +199,9 @@ PNR_PARAMS_tkv_frontend := $(PNR_PAGES) NUM_STREAMS 8
 PNR_PARAMS_tkv_init := $(PNR_PAGES)
 PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
 # The engines have far more ports than cells, so their dies are sized for
-# the pins: at 40% utilization the pin placer has too few positions
-PNR_ARGS_tkv_coalesce := CORE_UTILIZATION=30
+# the pins. The coalescing engine's 947 pins did not fit the edges of a die
+# sized by utilization, so it gets a fixed die of 240 um perimeter.
+PNR_ARGS_tkv_coalesce := CORE_UTILIZATION= DIE_AREA="0 0 60 60" CORE_AREA="1.08 1.08 58.92 58.92"
 PNR_ARGS_tkv_split_engine := CORE_UTILIZATION=14
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 1
