@@ -150,6 +150,22 @@ $(addprefix synth-resized-,$(SYNTH_BUILDS)): synth-resized-%:
 	$(RESIZED_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=resized_report \
 	  TKV_REPORT_STAGE=resized
 
+# Both builds through detailed placement and the flow's post-placement timing
+# repair, with timing-driven global placement and every core. This is the
+# placed figure of record. The macros are placed as in the resized run.
+PLACED_CORES ?= $(shell nproc)
+PLACED_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) FLOW_VARIANT=$*_placed \
+  NUM_CORES=$(PLACED_CORES) $(PARAMS_$*) SKIP_REPORT_METRICS=1
+
+.PHONY: $(addprefix synth-placed-,$(SYNTH_BUILDS))
+
+$(addprefix synth-placed-,$(SYNTH_BUILDS)): synth-placed-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(PLACED_FLOW) place_repair_timing
+	$(PLACED_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=placed_report \
+	  TKV_REPORT_STAGE=placed
+
 # Synthesis and timing of one unit alone, with the same config and SDC. The
 # free map, its queue and its pending buffer run at their order-0 size of the
 # pnr build, and the walker at the deepest summary of the full size.

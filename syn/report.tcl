@@ -1,10 +1,15 @@
 # Post-synthesis figures of one build or unit (openroad, through the flow's run target)
 
 source $::env(SCRIPTS_DIR)/load.tcl
-# The resized stage is timed with placement parasitics, after the resizer has
-# buffered the high-fanout nets
-set resized [expr {[env_var_or_empty TKV_REPORT_STAGE] eq "resized"}]
-if {$resized} {
+# The resized and placed stages are timed with placement parasitics. The
+# resized one follows the resizer's buffering of high-fanout nets, the placed
+# one detailed placement and its timing repair.
+set stage [env_var_or_empty TKV_REPORT_STAGE]
+set resized [expr {$stage in {resized placed}}]
+if {$stage eq "placed"} {
+  load_design 3_6_place_repair_timing.odb 3_place.sdc
+  estimate_parasitics -placement
+} elseif {$resized} {
   load_design 3_4_place_resized.odb 2_floorplan.sdc
   estimate_parasitics -placement
 } else {
