@@ -4,7 +4,7 @@
 PYTHON ?= python3
 DV_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT_DIR := $(abspath $(DV_DIR)/..)
-BUILD_ROOT := $(ROOT_DIR)/build
+BUILD_ROOT ?= $(ROOT_DIR)/build
 
 BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
 SWEEP_BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py sweep-names)
