@@ -11,6 +11,8 @@ module tkv_fifo #(
     output logic               o_full,
     input  logic               i_pop,
     output logic [  WIDTH-1:0] o_data,
+    output logic               o_next_valid,
+    output logic [  WIDTH-1:0] o_next_data,
     output logic               o_empty,
     output logic [COUNT_W-1:0] o_count
 );
@@ -55,6 +57,10 @@ module tkv_fifo #(
   end
 
   assign o_data  = mem_r[rd_ptr_r];
+
+  // Entry behind the head
+  assign o_next_valid = (count_r >= COUNT_W'(2));
+  assign o_next_data  = mem_r[ptr_next(rd_ptr_r)];
   assign o_full  = (count_r == COUNT_W'(DEPTH));
   assign o_empty = (count_r == '0);
   assign o_count = count_r;

@@ -31,6 +31,8 @@ module tkv_free_map
     output logic                           o_probe_free,
     input  map_upd_t                       i_upd,
     output logic                           o_busy,
+    output logic                           o_busy_soon,
+    output logic                           o_refill,
     output logic                           o_idle
 );
 
@@ -695,6 +697,8 @@ module tkv_free_map
   end
 
   assign o_busy = busy_r || leaf_busy || levels_busy;
+  assign o_busy_soon = 1'b1;
+  assign o_refill = q_app_valid;
   assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
       && !direct_valid_r && (take_flight_r == '0) && !loading_r
       && !levels_pending && (!queue_room || (rest_r == '0));

@@ -50,6 +50,12 @@ module tkv_frontend
     output logic o_op_valid,
     output op_t  o_op,
     input  logic i_op_pop,
+    output logic o_op_next_valid,
+    output op_t  o_op_next,
+
+    // Request pushed into the issue queue in this cycle, when it is a FREE
+    output logic o_push_free,
+    output op_t  o_push_op,
 
     // Fires of the issue unit, which end the claims. Only the op, order and
     // count of the fired operation are read.
@@ -701,11 +707,15 @@ module tkv_frontend
       .o_full (queue_full),
       .i_pop  (i_op_pop),
       .o_data (o_op),
+      .o_next_valid(o_op_next_valid),
+      .o_next_data (o_op_next),
       .o_empty(queue_empty),
       .o_count(queue_count)
   );
 
-  assign o_op_valid = !queue_empty;
+  assign o_op_valid  = !queue_empty;
+  assign o_push_free = push && (push_op.op == OP_FREE);
+  assign o_push_op   = push_op;
 
   // Response slots
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream

@@ -17,15 +17,21 @@ module tkv_issue
     input logic i_rst_n,
     input logic i_clear,
 
-    // Head of the issue queue
+    // Head of the issue queue, the entry behind it and the FREE pushed now
     input  logic i_op_valid,
     input  op_t  i_op,
     output logic o_op_pop,
+    input  logic i_op_next_valid,
+    input  op_t  i_op_next,
+    input  logic i_push_free,
+    input  op_t  i_push_op,
 
     // Engine state
     input qcount_t   [MAX_ORDER-1:0] i_queue_count,
     input logic      [MAX_ORDER-1:0] i_map_busy,
     input logic      [MAX_ORDER-1:0] i_short,
+    input logic      [MAX_ORDER-1:0] i_busy_soon,
+    input logic      [MAX_ORDER-1:0] i_refill,
     input init_blk_t                 i_init_blk,
     input merge_t                    i_merge,
 
@@ -35,8 +41,10 @@ module tkv_issue
     output op_t   o_fire_op,
     output plan_t o_fire_plan,
 
-    // Early read of the free that fires in the next cycle
-    output ahead_t o_ahead,
+    // Early read of the free that fires in the next cycle, one copy per map
+    // and one for the order table
+    output ahead_t [MAX_ORDER-1:0] o_ahead_map,
+    output ahead_t                 o_ahead_table,
 
     // Queue entries that younger allocations can count on, for the port hold
     output qcount_t [MAX_ORDER-1:0] o_room,
@@ -151,6 +159,7 @@ module tkv_issue
   count_t      [  MAX_ORDER-1:0] cap_r;
   count_t      [  MAX_ORDER-1:0] cap_keep;
   count_t      [  MAX_ORDER-1:0] cap_fire;
+  ahead_t                        ahead;
   logic        [  MAX_ORDER-1:0] big_r;
   logic        [  MAX_ORDER-1:0] big_keep;
   logic        [  MAX_ORDER-1:0] big_fire;
@@ -562,9 +571,24 @@ module tkv_issue
     end
   end
 
-  assign o_ahead.valid = ahead_valid;
-  assign o_ahead.order = slot_keeps_free ? slot_op_r.order : i_op.order;
-  assign o_ahead.page  = slot_keeps_free ? slot_op_r.page : i_op.page;
+  assign ahead.valid = ahead_valid;
+  assign ahead.order = slot_keeps_free ? slot_op_r.order : i_op.order;
+  assign ahead.page  = slot_keeps_free ? slot_op_r.page : i_op.page;
+
+  // Copies of the early read, qualified for each map
+  for (genvar m = 0; m < MAX_ORDER; m++) begin : g_ahead
+    always_comb begin
+      o_ahead_map[m] = ahead;
+      o_ahead_map[m].valid = ahead.valid && (ahead.order <= order_t'(m)) && (m != TOP_ORDER);
+    end
+  end
+  assign o_ahead_table = ahead;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ahead_inputs;
+  assign unused_ahead_inputs = ^{i_op_next_valid, i_op_next, i_push_free, i_push_op, i_busy_soon,
+                                 i_refill};
+  // verilator lint_on UNUSEDSIGNAL
 
   assign o_op_pop      = load;
   assign o_alloc_fire  = alloc_go;
@@ -804,16 +828,16 @@ module tkv_issue
 
   free_after_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_fire |-> $past(
-      o_ahead.valid
+      ahead.valid
   ) && ($past(
-      o_ahead.page
+      ahead.page
   ) == o_fire_op.page) && ($past(
-      o_ahead.order
+      ahead.order
   ) == o_fire_op.order));
 
   ahead_from_slot_or_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ahead.valid |-> (slot_valid_r && slot_free_r && !o_free_fire) ||
+      ahead.valid |-> (slot_valid_r && slot_free_r && !o_free_fire) ||
                         (o_op_pop && i_op.op == OP_FREE));
 
   stocked_is_exact :
@@ -847,7 +871,7 @@ module tkv_issue
       i_merge.valid && alloc_valid_r |-> (i_merge.order > alloc_source_r));
 
   no_fire_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !o_ahead.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !ahead.valid);
 
   // Progress of the slot
   // Once the initializer, the maps and the queues let the slot go, only

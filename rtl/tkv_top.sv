@@ -68,7 +68,12 @@ module tkv_top
   logic                                             free_fire;
   op_t                                              fire_op;
   plan_t                                            fire_plan;
-  ahead_t                                           ahead;
+  ahead_t      [MAX_ORDER-1:0]                      ahead_map;
+  ahead_t                                           ahead_table;
+  op_t                                              op_next;
+  logic                                             op_next_valid;
+  logic                                             push_free;
+  op_t                                              push_op;
 
   // Slot writes and error records
   rsp_wr_t                                          split_rsp;
@@ -88,6 +93,8 @@ module tkv_top
   map_upd_t    [MAX_ORDER-1:0]                      merge_upd;
   map_upd_t    [MAX_ORDER-1:0]                      map_upd;
   logic        [MAX_ORDER-1:0]                      map_busy;
+  logic        [MAX_ORDER-1:0]                      map_busy_soon;
+  logic        [MAX_ORDER-1:0]                      map_refill;
   logic        [MAX_ORDER-1:0]                      map_idle;
 
   // Order table ports
@@ -149,6 +156,10 @@ module tkv_top
       .o_op_valid  (op_valid),
       .o_op        (op_head),
       .i_op_pop    (op_pop),
+      .o_op_next_valid(op_next_valid),
+      .o_op_next   (op_next),
+      .o_push_free (push_free),
+      .o_push_op   (push_op),
       .i_alloc_fire(alloc_fire),
       .i_free_fire (free_fire),
       .i_fire_op   (fire_op),
@@ -168,16 +179,23 @@ module tkv_top
       .i_op_valid   (op_valid),
       .i_op         (op_head),
       .o_op_pop     (op_pop),
+      .i_op_next_valid(op_next_valid),
+      .i_op_next    (op_next),
+      .i_push_free  (push_free),
+      .i_push_op    (push_op),
       .i_queue_count(queue_count),
       .i_map_busy   (map_busy),
       .i_short      (queue_short),
+      .i_busy_soon  (map_busy_soon),
+      .i_refill     (map_refill),
       .i_init_blk   (init_blk),
       .i_merge      (merge),
       .o_alloc_fire (alloc_fire),
       .o_free_fire  (free_fire),
       .o_fire_op    (fire_op),
       .o_fire_plan  (fire_plan),
-      .o_ahead      (ahead),
+      .o_ahead_map  (ahead_map),
+      .o_ahead_table(ahead_table),
       .o_room       (queue_room),
       .o_stocked    (queue_stocked),
       .o_free_count (free_count),
@@ -239,7 +257,7 @@ module tkv_top
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_clear      (init_clear),
-        .i_ahead      (ahead),
+        .i_ahead      (ahead_map[m]),
         .o_queue_block(queue_block[m]),
         .o_queue_count(queue_count[m]),
         .i_pop_n      (pop_n[m]),
@@ -250,6 +268,8 @@ module tkv_top
         .o_probe_free (probe_free[m]),
         .i_upd        (map_upd[m]),
         .o_busy       (map_busy[m]),
+        .o_busy_soon  (map_busy_soon[m]),
+        .o_refill     (map_refill[m]),
         .o_idle       (map_idle[m])
     );
   end
@@ -262,7 +282,7 @@ module tkv_top
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (init_clear),
-      .i_ahead       (ahead),
+      .i_ahead       (ahead_table),
       .i_mark        (mark),
       .i_check       (check),
       .o_check_status(check_status),
@@ -345,8 +365,15 @@ module tkv_top
   // Early reads name a block of the pool and never come during a clear
   a_ahead_in_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ahead.valid |-> (32'(ahead.page) < NUM_PAGES) && (32'(ahead.order) < MAX_ORDER) &&
-                      !init_clear);
+      ahead_table.valid |-> (32'(ahead_table.page) < NUM_PAGES) &&
+                            (32'(ahead_table.order) < MAX_ORDER) && !init_clear);
+
+  for (genvar m = 0; m < MAX_ORDER; m++) begin : g_ahead_check
+    a_ahead_map_in_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_map[m].valid |-> (32'(ahead_map[m].page) < NUM_PAGES) &&
+                               (32'(ahead_map[m].order) <= m) && !init_clear);
+  end
 
   // Port-level bookkeeping of every stream
   //

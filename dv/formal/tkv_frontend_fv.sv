@@ -66,6 +66,12 @@ module tkv_frontend_fv
   err_rec_t                                                      err;
   logic                                                          idle;
 
+  // Issue queue outputs for the early read, unused here
+  logic op_next_valid;
+  op_t  op_next;
+  logic push_free;
+  op_t  push_op;
+
   tkv_frontend #(
       .NUM_PAGES  (NUM_PAGES),
       .MAX_ORDER  (MAX_ORDER),
@@ -97,6 +103,10 @@ module tkv_frontend_fv
       .o_op_valid  (op_valid),
       .o_op        (op_head),
       .i_op_pop    (op_pop),
+      .o_op_next_valid(op_next_valid),
+      .o_op_next   (op_next),
+      .o_push_free (push_free),
+      .o_push_op   (push_op),
       .i_alloc_fire(alloc_fire),
       .i_free_fire (free_fire),
       .i_fire_op   (fire_op),

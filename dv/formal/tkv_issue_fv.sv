@@ -13,6 +13,12 @@ module tkv_issue_fv
     input qcount_t   [MAX_ORDER-1:0] i_queue_count,
     input logic      [MAX_ORDER-1:0] i_map_busy,
     input logic      [MAX_ORDER-1:0] i_short,
+    input logic                      i_op_next_valid,
+    input op_t                       i_op_next,
+    input logic                      i_push_free,
+    input op_t                       i_push_op,
+    input logic      [MAX_ORDER-1:0] i_busy_soon,
+    input logic      [MAX_ORDER-1:0] i_refill,
     input init_blk_t                 i_init_blk,
     input logic                      i_merge_pass,
     input order_t                    i_merge_depth
@@ -33,6 +39,7 @@ module tkv_issue_fv
   logic                        free_fire;
   op_t                         fire_op;
   plan_t                       fire_plan;
+  ahead_t      [MAX_ORDER-1:0] ahead_map;
   ahead_t                      ahead;
   qcount_t     [MAX_ORDER-1:0] room;
   logic        [MAX_ORDER-1:0] stocked;
@@ -50,16 +57,23 @@ module tkv_issue_fv
       .i_op_valid   (i_op_valid),
       .i_op         (i_op),
       .o_op_pop     (op_pop),
+      .i_op_next_valid(i_op_next_valid),
+      .i_op_next    (i_op_next),
+      .i_push_free  (i_push_free),
+      .i_push_op    (i_push_op),
       .i_queue_count(i_queue_count),
       .i_map_busy   (i_map_busy),
       .i_short      (i_short),
+      .i_busy_soon  (i_busy_soon),
+      .i_refill     (i_refill),
       .i_init_blk   (i_init_blk),
       .i_merge      (merge),
       .o_alloc_fire (alloc_fire),
       .o_free_fire  (free_fire),
       .o_fire_op    (fire_op),
       .o_fire_plan  (fire_plan),
-      .o_ahead      (ahead),
+      .o_ahead_map  (ahead_map),
+      .o_ahead_table(ahead),
       .o_room       (room),
       .o_stocked    (stocked),
       .o_free_count (free_count),

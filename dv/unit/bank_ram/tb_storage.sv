@@ -24,6 +24,8 @@ module tb_storage #(
     output logic fifo_full,
     input logic fifo_pop,
     output logic [7:0] fifo_out,
+    output logic fifo_next_valid,
+    output logic [7:0] fifo_next,
     output logic fifo_empty,
     output logic [1:0] fifo_count,
 
@@ -84,6 +86,8 @@ module tb_storage #(
       .o_full (fifo_full),
       .i_pop  (fifo_pop),
       .o_data (fifo_out),
+      .o_next_valid(fifo_next_valid),
+      .o_next_data (fifo_next),
       .o_empty(fifo_empty),
       .o_count(fifo_count)
   );

@@ -15,6 +15,8 @@ module tb_free_map (
     output logic                                             p4k_o0_probe_free,
     input  tkv_pkg::map_upd_t                                p4k_o0_upd,
     output logic                                             p4k_o0_busy,
+    output logic                                             p4k_o0_busy_soon,
+    output logic                                             p4k_o0_refill,
     output logic                                             p4k_o0_idle,
     // p4k_o3: NUM_PAGES 4096, MAX_ORDER 10, ORDER 3, 512 blocks
     input  logic                                             p4k_o3_clear,
@@ -29,6 +31,8 @@ module tb_free_map (
     output logic                                             p4k_o3_probe_free,
     input  tkv_pkg::map_upd_t                                p4k_o3_upd,
     output logic                                             p4k_o3_busy,
+    output logic                                             p4k_o3_busy_soon,
+    output logic                                             p4k_o3_refill,
     output logic                                             p4k_o3_idle,
     // p16k_o0: NUM_PAGES 16384, MAX_ORDER 10, ORDER 0, 16384 blocks
     input  logic                                             p16k_o0_clear,
@@ -43,6 +47,8 @@ module tb_free_map (
     output logic                                             p16k_o0_probe_free,
     input  tkv_pkg::map_upd_t                                p16k_o0_upd,
     output logic                                             p16k_o0_busy,
+    output logic                                             p16k_o0_busy_soon,
+    output logic                                             p16k_o0_refill,
     output logic                                             p16k_o0_idle,
     // p1m_o0: NUM_PAGES 1048576, MAX_ORDER 10, ORDER 0, 1048576 blocks
     input  logic                                             p1m_o0_clear,
@@ -57,6 +63,8 @@ module tb_free_map (
     output logic                                             p1m_o0_probe_free,
     input  tkv_pkg::map_upd_t                                p1m_o0_upd,
     output logic                                             p1m_o0_busy,
+    output logic                                             p1m_o0_busy_soon,
+    output logic                                             p1m_o0_refill,
     output logic                                             p1m_o0_idle,
     // p4k_o7: NUM_PAGES 4096, MAX_ORDER 8, ORDER 7, 32 blocks
     input  logic                                             p4k_o7_clear,
@@ -71,6 +79,8 @@ module tb_free_map (
     output logic                                             p4k_o7_probe_free,
     input  tkv_pkg::map_upd_t                                p4k_o7_upd,
     output logic                                             p4k_o7_busy,
+    output logic                                             p4k_o7_busy_soon,
+    output logic                                             p4k_o7_refill,
     output logic                                             p4k_o7_idle,
     // p4k_o9: NUM_PAGES 4096, MAX_ORDER 10, ORDER 9, 8 blocks
     input  logic                                             p4k_o9_clear,
@@ -85,6 +95,8 @@ module tb_free_map (
     output logic                                             p4k_o9_probe_free,
     input  tkv_pkg::map_upd_t                                p4k_o9_upd,
     output logic                                             p4k_o9_busy,
+    output logic                                             p4k_o9_busy_soon,
+    output logic                                             p4k_o9_refill,
     output logic                                             p4k_o9_idle
 );
 
@@ -107,6 +119,8 @@ module tb_free_map (
       .o_probe_free(p4k_o0_probe_free),
       .i_upd(p4k_o0_upd),
       .o_busy(p4k_o0_busy),
+      .o_busy_soon(p4k_o0_busy_soon),
+      .o_refill(p4k_o0_refill),
       .o_idle(p4k_o0_idle)
   );
 
@@ -129,6 +143,8 @@ module tb_free_map (
       .o_probe_free(p4k_o3_probe_free),
       .i_upd(p4k_o3_upd),
       .o_busy(p4k_o3_busy),
+      .o_busy_soon(p4k_o3_busy_soon),
+      .o_refill(p4k_o3_refill),
       .o_idle(p4k_o3_idle)
   );
 
@@ -151,6 +167,8 @@ module tb_free_map (
       .o_probe_free(p16k_o0_probe_free),
       .i_upd(p16k_o0_upd),
       .o_busy(p16k_o0_busy),
+      .o_busy_soon(p16k_o0_busy_soon),
+      .o_refill(p16k_o0_refill),
       .o_idle(p16k_o0_idle)
   );
 
@@ -173,6 +191,8 @@ module tb_free_map (
       .o_probe_free(p1m_o0_probe_free),
       .i_upd(p1m_o0_upd),
       .o_busy(p1m_o0_busy),
+      .o_busy_soon(p1m_o0_busy_soon),
+      .o_refill(p1m_o0_refill),
       .o_idle(p1m_o0_idle)
   );
 
@@ -195,6 +215,8 @@ module tb_free_map (
       .o_probe_free(p4k_o7_probe_free),
       .i_upd(p4k_o7_upd),
       .o_busy(p4k_o7_busy),
+      .o_busy_soon(p4k_o7_busy_soon),
+      .o_refill(p4k_o7_refill),
       .o_idle(p4k_o7_idle)
   );
 
@@ -217,6 +239,8 @@ module tb_free_map (
       .o_probe_free(p4k_o9_probe_free),
       .i_upd(p4k_o9_upd),
       .o_busy(p4k_o9_busy),
+      .o_busy_soon(p4k_o9_busy_soon),
+      .o_refill(p4k_o9_refill),
       .o_idle(p4k_o9_idle)
   );
 
