@@ -177,6 +177,1189 @@ Plan field      Meaning
 ``read_top``    ``src_order`` when the plan fits, MAX_ORDER-1 otherwise
 ==============  =========================================================
 
+Placed timing
+-------------
+
+Both builds meet 533 MHz before placement and miss it once placed, because
+five families of paths carry one flag or one search result across the die in
+the cycle in which it is used (see "Full-size timing" below). This section
+gives the cut of each family: registered busy and idle flags with per-map
+copies of the initializer's outputs, a reset pipeline, an early read decided
+two cycles ahead of its probe, a plan refresh without the slot's allocation
+valid, and a refill register between the leaf search and the queue. Every
+latency and throughput bound stands.
+
+Handshake and reset pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two of the placed failing families start at a flag that one net spreads over
+the whole die in the same cycle in which it is used. The busy flags of the
+maps and the order table were ORed at the top, gated the initializer's block
+and went on into every map's insert (-1,310 ps). The reset input fanned out
+through its buffer tree into the same logic and into the maps' ``quiet``
+term (-1,074 ps, and -1,808.9 ps from ``i_rst_n`` after placement). We cut
+both with registers that are placed near their loads. Nothing on the path of
+an operation after its acceptance changes, so every latency and throughput
+figure stays as it is. Only the initialization takes longer, by 7 cycles
+after a reset and by 5 after a REINIT.
+
+Reset pipeline
+^^^^^^^^^^^^^^
+
+``i_rst_n`` reaches one flop, ``rst_in_r`` in ``tkv_top``. Each unit that
+``tkv_top`` instantiates gets its own copy of ``rst_in_r`` one cycle later,
+and its ``i_rst_n`` port is tied to that copy. Submodules take the copy of
+their unit through their own ``i_rst_n`` port, so no unit changes its ports.
+
+=============================  ======  ==========================================
+Copy                           Count   Drives
+=============================  ======  ==========================================
+``g_map[m].rst_n_r``           10      ``tkv_free_map`` of order ``m`` with its
+                                       queue, pending buffer, levels, walker and
+                                       RAMs
+``rst_table_r``                1       ``tkv_order_table``, mark buffer, RAMs
+``rst_front_r``                1       ``tkv_frontend``, response slots, FIFO,
+                                       arbiter
+``rst_issue_r``                1       ``tkv_issue``
+``rst_split_r``                1       ``tkv_split_engine``
+``rst_merge_r``                1       ``tkv_coalesce``
+``rst_init_r``                 1       ``tkv_init``
+``rst_regs_r``                 1       ``tkv_regs``, watermark, error log
+``rst_top_r``                  1       The copies of the initializer's block and
+                                       clear below
+=============================  ======  ==========================================
+
+Every copy loads ``rst_in_r`` and nothing else, so every unit is reset at the
+same edge and leaves reset at the same edge. The reset is still synchronous
+and active low. Counted in rising edges, the logic is reset at every edge
+from the second after the first one that samples ``i_rst_n`` low up to the
+second after the last one that samples it low. One edge with ``i_rst_n`` low
+is enough.
+
+=====  ===========================  ===========================================
+Edge   ``i_rst_n`` sampled          Logic
+=====  ===========================  ===========================================
+E      low (first)                  runs, ``rst_in_r`` falls
+E+1    low or high                  runs, the unit copies fall
+E+2    any                          every control register takes its reset
+                                    value
+F      high (first after the low    still reset while the copies are low,
+       run)                         ``rst_in_r`` rises
+F+1    high                         reset, the copies rise
+F+2    high                         first edge out of reset. The initializer
+                                    starts its clear
+=====  ===========================  ===========================================
+
+In the two cycles after edge E the block runs on and its ports behave as
+before the reset. Every operation still inside the engine at E+2 is
+discarded, because its response slot, queue and stage valids are reset at
+that edge. An allocation whose X1 falls on E+2 pops nothing, since the queue
+counts are reset at the same edge, and a RAM write that lands at E+2 is
+harmless because the initializer clears every RAM afterwards.
+
+Reset in every unit is used only as the reset branch of an ``always_ff``
+(``if (!i_rst_n)``, or ``if (!i_rst_n || i_clear)`` where a clear resets the
+same state), never in an ``assign`` or ``always_comb`` and never as data on
+the right of a load. Outside the assertion blocks these three places break
+that rule today, and they change as follows:
+
+================================  ==============================================
+Place                             Change
+================================  ==============================================
+``tkv_free_map``, ``quiet``       ``!i_clear && !clearing_r``. In reset every
+                                  micro-op valid and every proposal comes from
+                                  reset state, so nothing needs the extra term
+``tkv_free_levels``, ``rd_en``    The ``i_rst_n`` term goes. The stage valids
+and ``wr_en`` of a level RAM      that drive them are reset
+``tkv_ram``, macro ``rd_en`` and  The ``i_rst_n`` term goes. The callers'
+``wr_en``                         enables are low after the first reset edge,
+                                  and a write from the unknown state before it
+                                  lands in a RAM that the initializer clears
+================================  ==============================================
+
+A grep for ``i_rst_n`` outside ``always_ff`` reset branches and assertion
+blocks finds nothing once these are done.
+
+Synthesis would merge the copies into one flop, because they load the same
+net. Each copy is therefore its own ``always_ff`` in a generate loop or a
+named block, with ``(* keep *)`` on the process. A scratch run of Yosys with
+``read_slang`` and the flow's ``synth -flatten -run :fine`` and
+``synth -run fine:`` (plus ``opt -full`` and ``opt_merge -share_all``) kept
+four separate processes with ``(* keep *)`` as four flops, and merged four
+without it into one. A single process that loads a vector of copies is merged
+bit by bit even with the attribute, so every copy needs its own process. The
+flow maps flops one for one after that and OpenROAD does not merge them. The
+check in the build is a count of the copies in the flow's netlist
+(``1_synth.v`` of ``make gls``), which must hold every copy by name.
+
+RTL simulation starts the pipeline registers low (declaration initial values,
+under ``ifndef SYNTHESIS`` only), because the concurrent assertions of every
+unit are disabled by the unit's own copy, and from a random initial state
+(the xinit build) they would otherwise run on random state in the two edges
+before the held-low input arrives. The logic under test is unchanged by this.
+The gate-level run has no initial values, so it covers the two edges from X.
+There every control output is known from the third cycle after the first
+edge with ``i_rst_n`` low (see the interface text), because every control
+flop of the netlist sees a known reset term at edge E+2 and the ASAP7 gates
+pass a 0 on an AND input through an unknown other input.
+
+Busy and idle flags
+^^^^^^^^^^^^^^^^^^^
+
+Every unit's ``o_busy`` and ``o_idle`` is a flop output. The two flags take
+different timing on purpose.
+
+``o_busy`` keeps exactly its current value in every cycle. It is a register
+loaded with the next-cycle value of today's expression, so it adds no lag.
+The issue unit's fire rule leaves no cycle for a lag: a free fired in ``t``
+on a map whose ``o_busy`` is low in ``t`` sends its X3 update in ``t+3``, the
+last cycle of the four that the low ``o_busy`` covers.
+
+``o_idle`` is a register loaded with today's idle expression, so it shows the
+idle of the cycle before. Every unit that reports idle does the same, so the
+AND of the idle flags is the old AND delayed by exactly one cycle, and a
+handoff between two units that was covered before stays covered.
+
+=================  ==============================  ===============================
+Unit               ``o_busy``                      ``o_idle``
+=================  ==============================  ===============================
+``tkv_free_map``   ``busy_r`` alone. ``clearing_r``  ``idle_r``, loaded with the
+                   is high in every cycle in which  current expression
+                   a level or leaf RAM clears, so
+                   the OR with ``leaf_busy`` and
+                   ``levels_busy`` adds nothing
+``tkv_order_table``  ``busy_r``, loaded with          ``idle_r``, loaded with the
+                   ``clear_busy_nxt`` OR the mark   current expression
+                   buffer's full condition of the
+                   next cycle
+``tkv_issue``      --                              ``idle_r``, loaded with
+                                                   ``fire_history_r == 0 &&
+                                                   !slot_valid_r``
+``tkv_frontend``   --                              ``idle_r``, loaded with the
+                                                   empty issue queue and no
+                                                   pending slot
+``tkv_bank_ram``,  ``o_busy`` and ``o_empty`` from  --
+``tkv_ram``        one clearing register (the
+                   grouped file folds its sweep
+                   and tail bits into it)
+=================  ==============================  ===============================
+
+The mark buffer's ``full_r`` and the table's ``clear_busy_r`` merge into
+the table's one ``busy_r``, which the front end and the initializer read.
+Because it is the same value cycle for cycle, ``MARK_RESERVE`` stays 7.
+
+=======================================  =========  ===========================
+Consumer of ``o_busy``                   Lag        Margin
+=======================================  =========  ===========================
+Issue unit, free fire and early read     none       as today: an update in
+(rule 4, four cycles from a low flag)               ``t+3`` of a fire in ``t``
+                                                    is the last covered cycle
+Front end, holds on a busy map           none       as today (a hold only keeps
+                                                    a request out of the
+                                                    engine)
+Front end, table hold and the mark       none       ``MARK_RESERVE`` 7 as today.
+buffer reserve                                      A cycle of lag would need 8
+Initializer, clear settle                2 cycles   1 cycle (table below)
+Initializer, block into a pending        2 cycles   1 cycle (table below)
+buffer
+=======================================  =========  ===========================
+STATUS.IDLE comes from the front end's ``o_idle`` and now reads 1 one cycle
+after the last response of the engine is written, which the interface allows
+(it gives no cycle).
+
+Initializer handshake
+^^^^^^^^^^^^^^^^^^^^^
+
+``tkv_top`` registers the OR of every map's and the table's ``o_busy``
+(``engine_busy_r``) and the AND of every ``o_idle`` (``engine_idle_r``) and
+gives these to the initializer's ``i_busy`` and ``i_idle``. Their only load
+is the initializer, so the placer puts them beside it, and the OR tree and
+its wires have a cycle of their own. The testbench watches
+``u_init.i_idle``, which is now the registered signal.
+
+The initializer's block and clear go to every map through its own copy,
+loaded one cycle after the initializer presents them and kept from merging
+like the reset copies:
+
+=========================  ===================================================
+Copy in ``g_map[m]``       Contents
+=========================  ===================================================
+``init_clear_r``           ``o_clear`` of the initializer, reset 0
+``init_valid_r``           ``o_blk.valid`` with ``o_blk.order == m``, reset 0
+``init_block_r``           The low ``log2(NUM_PAGES) - m`` bits of
+                           ``o_blk.block``, zero-extended on the update port
+=========================  ===================================================
+
+The order table and the issue unit get their own clear copies
+(``table_clear_r``, ``issue_clear_r``). The issue unit keeps taking
+``o_blk`` straight from the initializer into its own input register. A
+map's update port takes the copy in place of the merge update whenever
+``init_valid_r`` is set, as it takes ``o_blk`` today.
+
+The initializer presents a held block while ``i_busy`` is low, as today, so
+``o_blk.valid`` is one AND of two flops. What changes is when things arrive:
+
+==========================================  ==========  ==========  ==========
+Step                                        Today       New         Margin
+==========================================  ==========  ==========  ==========
+Clear pulse ``o_clear``                     ``t``       ``t``
+Clear at a map or the table                 ``t``       ``t+1``
+Its ``o_busy`` high                         ``t+1``     ``t+2``
+Busy seen by the initializer                ``t+1``     ``t+3``
+First cycle the initializer trusts busy     ``t+4``     ``t+4``     1 cycle
+Block presented, ``i_busy`` low in ``s``    ``s``       ``s``
+Busy state that allowed it                  ``s``       ``s-1``
+Insert at the map                           ``s``       ``s+1``
+Last cycle covered by that busy state       ``s+3``     ``s+2``     1 cycle
+Last block presented in ``x``, insert       ``x``       ``x+1``
+Its effect on the map's current idle        ``x+1``     ``x+2``
+Seen by the initializer                     ``x+1``     ``x+4``
+Initializer trusts idle                     ``x+5``     ``x+8``     4 cycles
+==========================================  ==========  ==========  ==========
+
+The clear settle stays 4 cycles. The drain settle grows from 4 to 7
+(``DRAIN_CYCLES``), so the initializer looks at the same state of the engine
+after the last insert (five cycles after it) as today, and the end of the
+drain stays set by the settle count rather than by the idle flags. The idle
+wait before a REINIT's clear keeps its 5 cycles in a row. An acceptance in
+the access cycle ``w`` of the CTRL.REINIT write is seen in the old idle AND
+from ``w+1``, so in the new one from ``w+3``, and the five cycles that the
+initializer counts from ``w+1`` reach ``w+5``, a margin of two cycles.
+
+The block into a map's pending buffer is covered by the busy state of the
+cycle before its presentation: the insert lands in ``s+1`` and that state
+covers ``s-1`` to ``s+2``. The initializer presents at most one block every
+two cycles and nothing else reaches a map during a walk, so the buffer never
+holds more than the two entries that it holds today.
+
+Hazards
+^^^^^^^
+
+- A REINIT written while a block is in a map's copy. ``i_start`` drops the
+  initializer's held block, but the one presented in the cycle before still
+  lands one cycle later. Its insert makes the map not idle from two cycles
+  later, the idle wait sees it and restarts, and the following clear wipes
+  it. The issue unit counted it and its clear copy zeroes the count.
+- A REINIT in the cycle of a clear pulse or in the walk. The clear copies
+  still arrive and the maps clear. The idle wait covers the clear, because a
+  clearing map or table is not idle.
+- A reset in the cycle of an acceptance or of any fire. The operation runs
+  for at most two more cycles and is discarded at E+2. No response can be
+  written in that time, because the shortest latency is five cycles, so no
+  response of a request accepted at E or later is ever seen.
+- A reset during the rebuild. The initializer is reset at E+2 with every
+  unit and starts again with its clear at F+2. A block in a map's copy at
+  E+2 is dropped, because the copy valids are reset by ``rst_top_r``.
+- A clear meets a ``LEAD`` 2 read in flight. Unchanged. The read is dropped
+  before it reaches the array, and the unit is quiet during the clear.
+- Units leaving reset at different edges. None do, because every copy has
+  the same depth. A unit copy may never be given a third register.
+
+Budgets
+^^^^^^^
+
+The reset pipeline and the handshake copies act only around reset and
+initialization, and the idle lag only on the drain before a REINIT. Every
+bound counts from an acceptance, and no cycle from acceptance to response
+changes. The figures stay the worst of the README, measured by ``make
+test`` before this change, and must be measured again on the merged RTL:
+
+========================================  =========  ==========================
+Bound                                     Worst      Build and test
+========================================  =========  ==========================
+Allocation, 20 cycles                     14         mid and chain
+Batch, 20 cycles                          17         mid
+Batch behind a batch, 20 cycles           16         default
+Free, ``2*MAX_ORDER+8``                   16 of 16   chain
+                                                     (``test_batch_not_starved``)
+Delay of an allocation by a free, 4       3          small, mid, chain
+Cycles per accepted request, at most 2    1.902      chain (the one-stream small
+                                                     build stays a listed miss)
+Alternating allocate and free, 0.5        0.592      default and chain
+========================================  =========  ==========================
+
+The chain build's free bound is untouched by this section, which adds no
+cycle to a free's path. Whatever the other sections add there must be won
+back on that path.
+
+Requirements on other units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- ``tkv_free_map`` drives ``o_busy`` from ``busy_r`` alone and ``o_idle``
+  from a register loaded with its current idle expression. ``quiet`` loses
+  its ``i_rst_n`` term, and so do the level RAM enables in
+  ``tkv_free_levels``. No port changes.
+- ``tkv_issue`` drives ``o_idle`` from a register loaded with its current
+  idle expression. Its ``i_clear`` and ``i_rst_n`` now come from registers
+  of the top, one cycle later than the initializer's ``o_clear``. No port
+  changes.
+- Every unit keeps ``i_rst_n`` in ``always_ff`` reset branches only.
+- ``tkv_pkg`` gains nothing.
+
+Interface text
+^^^^^^^^^^^^^^
+
+Proposed replacement for the section "Reset and initialization" of
+``interface.rst`` from its start to the REINIT paragraph, and for its
+figures:
+
+   ``i_rst_n`` is registered before it reaches the logic, so the block acts
+   on it two cycles late. The logic is reset at the second rising edge after
+   the first edge at which ``i_rst_n`` is low, and at every edge up to the
+   second after the last edge at which it is low. A reset needs
+   ``i_rst_n`` low at one rising edge. In the two cycles after that first
+   edge the block runs on and its ports behave as before, and a request
+   accepted at one of the next two edges is discarded with every other
+   outstanding request. From the third cycle after the first low edge, and
+   until initialization completes, ``o_req_ready`` and ``o_rsp_valid`` are
+   low and ``STATUS.INIT_BUSY`` reads 1. A reset discards every outstanding
+   request and every live allocation. The logic is still in reset in the
+   first two cycles with ``i_rst_n`` high, so the first APB transfer may
+   start its setup phase in the third.
+
+   [clear paragraph and table of ``C`` unchanged]
+
+   The initializer then walks the pool as described above, one step every
+   two cycles. [...] With ``B`` blocks and ``J`` jumps,
+   ``STATUS.INIT_BUSY`` reads 1 for exactly ``C + 2 * (B + J) + 17`` cycles,
+   counted from the first cycle with ``i_rst_n`` high. The 17 cycles are two
+   in which the logic is still in reset, two that issue the clear, four in
+   which the busy flags of the RAMs reach the initializer after it, the cycle
+   that ends the walk and eight in which the last blocks settle and the
+   engine must be idle before ``INIT_BUSY`` falls.
+
+   At 2^20 pages with no reserved range [...] initialization takes
+   129 + 4,096 + 17 = 4,242 cycles. At 2^14 pages and MAX_ORDER 10 with the
+   ranges [...] it takes 128 + 2 * 57 + 17 = 259 cycles.
+
+   [REINIT paragraph] ``STATUS.INIT_BUSY`` then reads 1 for
+   ``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write [...]
+   A REINIT on an idle block of 2^20 pages with no reserved range therefore
+   takes 4,245 cycles.
+
+The split of the 17 and the 20 into named cycles is what the RTL must show
+once built. The totals come from the table above (two reset cycles, one for
+the clear copy, one for the busy register, three more of drain settle) and
+are checked by the top-level testbench, which the verification side updates:
+``INIT_RESET_CYCLES`` 17, ``INIT_REINIT_CYCLES`` 20, the reset checks of the
+testbench loop (every control output known and ``o_req_ready`` and
+``o_rsp_valid`` low) from the fourth cycle with ``i_rst_n`` low instead of
+the second, the first STATUS poll two cycles after the release, and a reset
+shorter than three cycles (``reset(cycles=2)`` in
+``test_tkv_closure.py`` and ``test_tkv_load.py``) with the first
+initialization cycle of the testbench at the release but the ports still
+running for the first two cycles after the first low edge. ``make gls``
+needs no change to ``syn/gls.mk``.
+
+A scratch copy of the tree (outside ``/work/main``) with this section's RTL,
+the two requirements on the free map and the issue unit applied in their
+simplest form and those testbench changes gave exactly these figures on the
+small build: 1,117 cycles after reset against ``64 + 2 * (514 + 4) + 17``,
+and REINIT times of ``W + C + 2 * (B + J) + 20`` with ``W`` of 0, 10 and 12
+(``make -C dv test-small`` with ``test_alloc_every_order`` and the four
+REINIT tests, all passing), and 259 cycles after reset and REINIT times
+with a constant of 20 on the mid build (``test_alloc_every_order`` and
+``test_port_reinit_time``). The chain build was not run there.
+
+Early read two cycles ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The early read (``o_ahead``) was worked out in IS-1 from the head of the
+issue queue, the fire decision of the slot and the busy flags, and went
+straight from there into the mark buffer's drain select and into every map's
+walker and pending buffer proposals. After placement that is the early read
+family of the study (-928 ps). We now decide the early read one cycle
+earlier, in IS-2, register it in the issue unit, and give every map and the
+order table its own registered copy in IS-1. The maps and the table see the
+read in the same cycle as before, two cycles ahead of its probe and check, so
+their ``LEAD`` 2 reads, their port rules and their hazards keep their timing.
+What changes is that the decision leads the probe by three cycles, so the
+issue unit must tell one cycle earlier which free will fire two cycles later.
+
+A free still fires only in the cycle right after its read reached the maps
+(``slot_ahead_r``), and the fire itself still checks the registered busy
+flags. A read whose free does not fire costs the leaf port cycle in which it
+is presented and nothing else (see the map rule below).
+
+Which free is read
+^^^^^^^^^^^^^^^^^^
+
+In every cycle ``t`` the issue unit knows exactly what the slot will hold in
+``t+1``: the head if it moves in (``load``), the slot's own operation if it
+stays, or nothing. It then guesses whether that operation fires in ``t+1``,
+and picks the free that will fire in ``t+2``:
+
+- If the slot's next operation is a free that will not fire in ``t+1``, the
+  read is for that free (target ``SLOT``). This is the free that waits in the
+  slot, and it is read only when its maps are calm (below) and no walker
+  bubble holds it.
+- If the slot will be empty in ``t+1`` or its operation is guessed to fire
+  there, the read is for the operation that will be the head of the issue
+  queue in ``t+1`` (target ``HEAD``), if that is a free whose maps are calm
+  and no bubble holds it.
+- Otherwise nothing is read. In particular a free behind an allocation that
+  is guessed to wait is never read, so the walker and the pending buffer that
+  the allocation waits for keep the leaf port, as before.
+
+The head of ``t+1`` comes from one of three places, none of which is a
+decision of ``t+1``:
+
+=====================================  =========================================
+Case in ``t``                          Head in ``t+1``
+=====================================  =========================================
+``load``, two or more entries queued   The entry behind the head
+                                       (``i_op_next``)
+``load``, one entry queued             The request accepted in ``t``
+                                       (``i_push_op``), if it is a FREE
+No ``load``, the queue holds entries   The head (``i_op``)
+No ``load``, the queue is empty        The request accepted in ``t``
+=====================================  =========================================
+
+The accepted request is the one that the front end pushes at the end of
+``t``. Taking it lets a free that meets an empty issue queue be read in the
+cycle after its acceptance, as today, instead of one cycle later.
+
+Calm maps
+"""""""""
+
+A map is calm in ``t`` when its ``o_busy`` is low, or when its new
+registered output ``o_busy_soon`` is low, which promises that ``o_busy`` is
+low in ``t+1`` and ``t+2``. The first term is a guess that a map that is not
+busy stays so for two more cycles. The second is a promise, and it ends a
+wait for a busy map without a lost cycle: in a drain with no probes the map
+knows in ``t-1`` that its pending buffer will have dropped to three entries
+by ``t``, so the read goes out in ``t+1`` and the free fires in ``t+2``, the
+cycle after ``o_busy`` falls, as today.
+
+Guessing the slot's fire
+""""""""""""""""""""""""
+
+For a free the guess is the fire rule one cycle early: the read of ``t`` is
+for it and every map from its order up is calm.
+
+For an allocation the guess takes each term of ``alloc_go`` in ``t+1`` from
+what the registers of ``t`` show. An allocation that stays in the slot knows
+its registered plan, so the guess is nearly exact. One that moves in during
+``t`` has no plan yet (it comes out of the lookahead planner at the end of
+``t``), so the guess uses only its order and is optimistic where the plan
+would be needed.
+
+=================  ================================  ===============================
+Term in ``t+1``    Allocation that stays             Allocation moving in
+=================  ================================  ===============================
+Rule 1, free in    A free in X1 of ``t`` at or       A free fired in ``t`` or in X1
+X1 to X3           below ``plan_r.read_top``, or     or X2 of ``t``, at or below the
+                   one in X2 of ``t`` there without  allocation's order. The one in
+                   ``slot_proof_r``                  X2 holds only without the proof
+                                                     bit that moves in with it
+``slot_stale_r``   Low, as it is after a refresh     Taken as low
+Rule 3, queue      ``take`` against                  Taken as met
+room               ``i_queue_count + i_refill -
+                   removed``, with one more needed
+                   at every order that the free in
+                   X2 of ``t`` probes
+Rule 4, busy map   Every map of ``slot_mask_r``      The map of its own order calm
+                   calm
+=================  ================================  ===============================
+
+``i_refill`` is each map's new registered ``o_refill``, the refill register
+that is appended to the queue in that cycle, so the queue count of ``t+1`` is
+at least ``i_queue_count + i_refill`` less the buddy removed in ``t``.
+
+A wrong guess either way is safe, because the fire decides on its own. A
+guess that an operation waits when it fires costs the free behind it one
+cycle, and a guess that it fires when it waits presents one read that nobody
+follows.
+
+Reads that nobody follows
+"""""""""""""""""""""""""
+
+A read with no probe after it must not starve the walker or the pending
+buffer, so we bound them. While an allocation waits in the slot, only three
+things make the guess of "fires" wrong: the first cycle after it moved in, a
+merge of an older free that changes its registered plan, and an eviction of
+an older free that raises a busy flag. At most three frees are older than it
+and in X1 to X3 when it moves in, and no free fires while it waits. So an
+allocation costs at most seven such reads, all within four cycles of moving
+in, and none while it waits for a refill or a drain. A free that waits for a
+busy map is read again only when the maps are calm, and a read of a free
+that then does not fire needs a busy flag to rise in that cycle, which takes
+an eviction of an older free. The front end's port hold is therefore not
+lengthened by this, because the refill window that it counts starts after
+the older operations have left.
+
+The map rule that makes such reads cheap
+""""""""""""""""""""""""""""""""""""""""
+
+Today a map proposes a take or a read-modify-write in ``p`` only without an
+early read in ``p`` (the port) and without one in ``p-2``, which stands for
+a probe in ``p``. We replace the second term with the probe of ``p`` itself
+(``i_probe_valid``, which comes from the coalescing engine's X1 registers).
+The rule in the nominal cycle is unchanged: no probe in ``c`` or ``c-2`` and
+no update in ``c`` below the top order, which the confirm already checks
+with ``i_probe_valid`` and ``cache_valid_r``. A read that nobody follows then
+blocks only its own port cycle. This also wins back a cycle at the start of
+every wait for a busy map, because the read of the free that was stopped by
+the busy flag no longer blocks the proposal two cycles later.
+
+Walker bubbles
+""""""""""""""
+
+The bubble now counts reads instead of fires, because a read takes the port
+and blocks takes whether its free fires or not. ``starve_r`` counts the
+registered reads of frees that probe a hungry map. When a decision presents
+the fifth such read, ``bubble_r`` is set to 3 and the next three decisions
+hold every free that probes a hungry map.
+
+=====  =============================  ================  =====================
+Cycle  Decision                       Read at the maps  Fire
+=====  =============================  ================  =====================
+d-4    1st starving read              --                --
+d      5th, ``bubble_r`` set to 3     4th               3rd
+d+1    held                           5th               4th
+d+2    held                           --                5th
+d+3    held                           --                --
+d+4    allowed again                  --                --
+d+5    --                             next read         --
+d+6    --                             --                next fire
+=====  =============================  ================  =====================
+
+A take proposed in ``d+4`` sees no read in ``d+4`` and no probe there (the
+fifth fire of ``d+2`` probes in ``d+3``), and in its nominal cycle ``d+6``
+no probe and no update, so it is confirmed. As before a bubble holds a free
+for at most three cycles, and a map that a held allocation waits for gets a
+take cycle in every eight.
+
+Registers and ports
+^^^^^^^^^^^^^^^^^^^
+
+=======================  =======================================================
+Register                 Contents
+=======================  =======================================================
+``ahead_r``              The read presented in this cycle: valid, page, order
+``ahead_slot_r``         Its target. 1 for the slot's free, 0 for the head
+``ahead_map_r[m]``       Copy for map ``m``: valid only when the order is at
+                         or below ``m`` and ``m`` is below the top order, and
+                         the page. Own process with ``(* keep *)``
+``ahead_table_r``        Copy for the order table: valid, page and order. Own
+                         process with ``(* keep *)``
+``slot_ahead_r``         The slot's free was read in the cycle before. Loaded
+                         with ``ahead_r.valid`` and a target that names the
+                         operation in the slot in the next cycle
+``starve_r``             Reads of frees that probe a hungry map
+``bubble_r``             Decisions left that hold such frees
+=======================  =======================================================
+
+Every copy loads the same decision, so synthesis would merge them. Each copy
+is its own ``always_ff`` process carrying ``(* keep *)``, as for the reset
+and handshake copies, which Yosys with ``read_slang`` keeps as separate
+flops. A scratch run of ``synth -flatten`` with four such processes on one D
+gave four flops and without the attribute one. The map copies hold only the
+page bits of their own blocks, so most of them are narrow.
+
+Ports of ``tkv_issue`` that change:
+
+=====================  ===================================================
+Port                   Meaning
+=====================  ===================================================
+``o_ahead_map[m]``     Registered. The early read for map ``m``, valid in
+                       IS-1 of a free whose order is at or below ``m``,
+                       for ``m`` below the top order
+``o_ahead_table``      Registered. The early read for the order table, in
+                       IS-1 of every free
+``i_op_next_valid``,   The entry behind the head of the issue queue
+``i_op_next``
+``i_push_free``,       The request that the front end accepts in this cycle
+``i_push_op``          and pushes into the issue queue at its end, when it
+                       is a FREE
+``i_busy_soon[m]``     ``o_busy_soon`` of map ``m``
+``i_refill[m]``        ``o_refill`` of map ``m``
+=====================  ===================================================
+
+``o_ahead`` goes away. The meaning of the early read at a map and at the
+table is unchanged: an ``i_ahead`` in ``c-2`` of the page and order of every
+probe and check in ``c``, and possibly without a probe after it.
+
+Requirements on other units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- ``tkv_top`` connects ``o_ahead_map[m]`` to ``i_ahead`` of map ``m`` and
+  ``o_ahead_table`` to the order table, and each map's ``o_busy_soon`` and
+  ``o_refill`` to the issue unit. ``a_ahead_in_pool`` checks every copy.
+- ``tkv_frontend`` gives ``o_op_next_valid`` and ``o_op_next``, the second
+  entry of the issue queue (``tkv_fifo`` gets a second read of
+  ``mem_r[ptr_next(rd_ptr_r)]``, valid when the count is two or more), and
+  ``o_push_free`` and ``o_push_op``: ``push`` with ``push_op.op`` equal to
+  ``OP_FREE``, and ``push_op``, the same values that the FIFO is written
+  with. This is a path from the request ports into the issue unit's early
+  read registers, as long as the one into the FIFO plus a 3-to-1 select and
+  a few gates.
+- ``tkv_free_map`` proposes a take or a read-modify-write in ``p`` only
+  without an early read in ``p`` and without a probe in ``p``
+  (``i_probe_valid``), in place of the early read of ``p-2``. The order
+  compare on ``i_ahead`` becomes redundant with the qualified copy and may
+  stay.
+- ``tkv_free_map`` drives ``o_refill`` from ``refill_valid_r``: high in a
+  cycle in which the refill register is appended to the queue.
+- ``tkv_free_map`` drives ``o_busy_soon`` from a register, low in ``t``
+  only if ``o_busy`` is low in ``t+1`` and ``t+2``. In ``t-1`` it is loaded
+  high while a clear runs in ``t``, and otherwise with a compare against the
+  threshold of ``o_busy`` of an estimate of the entries after ``t+1``. The
+  estimate is the entries after the changes of ``t-1``, plus one if an update
+  can arrive in ``t`` (a probe in ``t-2``), plus one if one can arrive in
+  ``t+1`` (a probe in ``t-1``), less one if a read-modify-write in flight
+  with nominal cycle ``t`` is sure to start (no early read and no probe in
+  ``t-2``). At the top order, which is never probed, both update terms
+  count one, which costs nothing because a run of merges to the top drains
+  one entry per cycle and keeps ``o_busy`` low there. Below the top order it
+  must equal the next cycle's ``o_busy`` in a cycle whose two previous cycles
+  had no probe of the map and whose cycle two before had no early read,
+  because the chain build's free bound relies on it.
+- The order table needs no change. Its drain proposal is blocked only by the
+  early read and the check of the same cycle, which is already the exact
+  rule. ``tkv_bank_ram``, ``tkv_refill_walker`` and ``tkv_mark_buffer`` see
+  their inputs in the same cycles as before and do not change either.
+
+Cycle by cycle
+^^^^^^^^^^^^^^
+
+A free accepted in ``a`` into an empty issue queue and an empty or firing
+slot:
+
+=====  =================================  ================================
+Cycle  Issue unit                         Maps and table
+=====  =================================  ================================
+a      Accepted. Decision from            --
+       ``i_push_op``, target head
+a+1    Head, moves into the slot          Early read (IS-1)
+a+2    Fires (IS)                         --
+a+3    X1                                 Probes and check (nominal)
+a+6    Response valid                     --
+=====  =================================  ================================
+
+That is ``a+6`` as today. Back-to-back frees F1, F2 and F3, with F2 and F3
+queued behind F1 while F1 moves into the slot in cycle 0:
+
+=====  ==========  ===========  ================  =====================
+Cycle  Slot        Fires        Read at the maps  Decision, for
+=====  ==========  ===========  ================  =====================
+-1     --          --           --                F1 (head)
+0      F1 moves    --           F1                F2 (entry behind)
+       in
+1      F2 moves    F1           F2                F3 (entry behind)
+       in
+2      F3 moves    F2           F3                next
+       in
+3      --          F3           --                --
+=====  ==========  ===========  ================  =====================
+
+They fire back to back, as today. The decision of cycle 0 guesses that F1
+fires in cycle 1, which it does unless a map turns busy.
+
+A free that waits in the slot for a busy map. This is the worst free of the
+chain build, ``test_batch_not_starved``: order-0 frees from every stream
+arrive one per cycle and are answered 7 cycles after acceptance, until the
+order-0 queue is full and their evictions fill the pending buffer. In a run
+of today's RTL the free accepted in cycle 9807 (cycle 0 below) was answered
+in 9823, 16 cycles, the bound. F6 and F8 are the frees just ahead and behind.
+
+=====  ====================================  ====================================
+Cycle  Today                                 With the early read in IS-2
+=====  ====================================  ====================================
+1      --                                    Decision: F7 (entry behind F6)
+2      F6 fires, F7 moves in, read F7        Same, read F7. Decision: F8, as
+                                             map 0 is not busy
+3      Map 0 busy, F7 held, F6 probes        Same, and F8 is read with nobody
+                                             after it
+4      Proposal blocked by the read of 2     First drain proposal
+5      First drain proposal                  --
+6      --                                    First drain starts
+7      First drain starts                    --
+9      --                                    ``o_busy_soon`` low. Decision: F7
+                                             (slot)
+10     --                                    ``o_busy`` low, read F7
+11     ``o_busy`` low, read F7               F7 fires
+12     F7 fires                              --
+15     --                                    F7 answered, 15 cycles
+16     F7 answered, 16 cycles                --
+=====  ====================================  ====================================
+
+The evictions arrive in the same cycles in both columns. The drain starts one
+cycle earlier because the read of F7 in cycle 2 no longer stands for a probe
+in cycle 4, and ``o_busy_soon`` removes the cycle that the earlier decision
+would otherwise add at the end. We expect 15 of 16 at this point, and the
+test measures it.
+
+Allocation and free alternating at one order, with plenty of order-0 blocks.
+Every allocation waits while the free ahead of it is in X1 and X2 and fires
+in its X3 on the proof bit.
+
+=====  ==========  ====  ====  ====  =====  =======  ===============================
+Cycle  Slot        X1    X2    X3    Fires  Read     Decision
+=====  ==========  ====  ====  ====  =====  =======  ===============================
+0      A1, F1      --    --    --    A1     F1       F1 fires in 1, A2 behind it is
+       moves in                                      not a free: nothing
+1      F1, A2      A1    --    --    F1     --       A2 moves in behind F1, which
+       moves in                                      is at its order: held in 2
+2      A2 waits    F1    A1    --    --     --       F1 in X2 in 3: held
+3      A2 waits    --    F1    --    --     --       F1 in X3 in 4 with the proof
+                                                     bit, room met: A2 fires, so
+                                                     read F2 (head)
+4      A2, F2      --    --    F1    A2     F2       F2 fires in 5, A3 is not a
+       moves in                                      free: nothing
+5      F2, A3      A2    --    --    F2     --       As in cycle 1
+       moves in
+=====  ==========  ====  ====  ====  =====  =======  ===============================
+
+A3 fires in 8, so a pair still takes four cycles. The read of F2 in cycle 4
+was decided in cycle 3 from A2's registered plan, ``slot_proof_r`` and the
+queue room, so the free behind an allocation that fires loses nothing.
+
+An early read meeting a walker take and a pending write on one word ``w`` of
+map ``m``. A take of ``w`` is proposed in ``p-1``, free F reads ``w`` in
+``p`` and fires in ``p+1``, and in ``p`` an older free's X3 insert evicts a
+block of ``w`` into the pending buffer (entry ``e``).
+
+=====  =========================================================================
+Cycle  Map ``m``
+=====  =========================================================================
+p-1    Take of ``w`` proposed (pending buffer empty, no read, no probe in
+       ``p-1``)
+p      F's early read has the port. ``e`` enters the pending buffer
+p+1    The take's nominal cycle. The pending buffer is not empty, so the take
+       is dropped and the walker starts again from the top, as today. ``e`` is
+       proposed (no read and no probe in ``p+1``)
+p+2    F's probe reads ``w`` as it is after the writes of ``p+2`` and finds
+       ``e`` in the pending buffer
+p+3    ``e``'s nominal cycle. No probe in ``p+3`` or ``p+1`` and no update, so
+       it starts
+p+4    ``e`` is written. F's update of ``w`` arrives, and the word that the map
+       kept from F's probe is corrected by ``e``'s write
+p+5    F's update is written from the kept word
+=====  =========================================================================
+
+Nothing here depends on when the read was decided. If F is stopped in
+``p+1``, no probe comes in ``p+2``, and a proposal in ``p+2`` is no longer
+blocked by the read of ``p``, which the old rule would have done.
+
+Hazards
+^^^^^^^
+
+Guess and fire disagree
+  The fire reads only its own registers, so a wrong guess never fires a free
+  without its read or fires one twice. A free whose read went to the maps
+  but which does not fire is read again under the target ``SLOT``, as today.
+Head of ``t+1`` taken from the accepted request
+  The front end gives exactly what it pushes, and a request with a decode
+  error is never pushed. ``a_head_read_matches`` checks that a read for the
+  head names the page and order of ``i_op`` in the cycle it is presented.
+Reset and clear
+  ``ahead_r``, its copies, ``slot_ahead_r``, ``starve_r`` and ``bubble_r``
+  are control state and take the issue unit's reset and clear. The engine
+  is empty when the initializer clears it, so no read is in flight then.
+Walker and pending buffer on one word
+  Unchanged, as the example shows, because the read reaches the map in the
+  same cycle relative to its probe.
+
+Budgets
+^^^^^^^
+
+=================================  ==========================================
+Bound                              Effect of the early read in IS-2
+=================================  ==========================================
+Allocation and batch, 20 cycles    None. Allocations read nothing early
+Batch behind a batch, 20 cycles    None
+Free, ``2*MAX_ORDER+8``            Idle engine 6 and back to back 7, as
+                                   today. A wait for a busy map ends in the
+                                   same cycle as today, and starts draining
+                                   one cycle earlier. Worst known case
+                                   (chain, ``test_batch_not_starved``) 15 of
+                                   16 expected, against 16 today. A free
+                                   behind an allocation can lose one cycle
+                                   where the guess is cautious: an older
+                                   merge that changes the allocation's plan,
+                                   a counted buddy remove that does not come,
+                                   or a busy flag that falls while older
+                                   frees are still in X1 to X3
+Delay of an allocation by a free   None, 3
+Alternating allocate and free      Four cycles a pair, as today
+Throughput                         Frees back to back and behind a firing
+                                   allocation as today
+Port hold ``H``                    None
+=================================  ==========================================
+
+Every build runs this logic the same way, because every leaf and table uses
+``LEAD`` 2 at every size. Per build, with today's worst figures from the
+README (``make test``) and what we expect after both changes of this
+section and the next, to be measured again on the merged RTL:
+
+==============================  =======  =======  =======  =======  =======
+Figure (bound)                  default  mid      small    chain    edge
+==============================  =======  =======  =======  =======  =======
+Allocation (20)                 12       14       11       14       13
+Batch (20)                      12       17       14       14       14
+Free (``2*MAX_ORDER+8``)        16 of    18 of    15 of    16 of    14 of
+                                28       28       16       16       22
+Delay by a free (4)             not run  3        3        3        not run
+Alternating, per cycle (0.5)    0.592    0.618    0.500    0.592    not run
+==============================  =======  =======  =======  =======  =======
+
+None of these figures should move because of the early read or the refresh,
+except the chain build's free figure, which we expect at 15. The xinit,
+narrow and nopool builds are not in the README table and are measured the
+same way. The small build's 15 of 16 has not been traced. If it is a free
+behind an allocation that waits inside for a refill, the refill stage of the
+free map adds one cycle to that allocation and so to the free behind it,
+which leaves 16 of 16. The early read itself adds nothing there, because the
+guess sees the refill register one cycle before the queue count.
+
+Plan refresh without the slot valid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alloc_valid_r`` marks the allocation in X1. It selected, for every order,
+whether the planners add that allocation's change to the registered levels,
+and it gated the count change, the capacity sums, the queue room and the
+stocked flags, 376 loads in all. The refresh planner saw it through an adder
+and the level saturation, so the study found it at the start of a path
+through the refresh into ``plan_r`` (-896 ps). We take it off both the fanout
+and the refresh path. Nothing is added in cycles.
+
+Per-order copies
+^^^^^^^^^^^^^^^^
+
+``alloc_hit_r[m]`` is loaded with ``alloc_go && plan_r.fits &&
+slot_mask_r[m]``, one flop per order. It is set exactly when the allocation
+in X1 can change order ``m``, because its takes and tails lie between its
+order and ``read_top``. Every use of ``alloc_valid_r`` for order ``m``
+takes ``alloc_hit_r[m]`` instead, so each copy drives only its own order.
+The copies differ by their mask bit, so synthesis has nothing to merge.
+``alloc_valid_r`` stays for the assertions only.
+
+The fired allocation's levels a cycle early
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The planners needed the count after the allocation in X1, which was the
+registered count plus ``alloc_delta_r``, then plus or minus one for the merge,
+then saturated. We compute that in the cycle before, when the allocation is
+in the slot and its change is ``slot_delta`` of the registered plan, and
+register it for every order, whether or not the slot fires:
+
+======================  ===================================================
+Register                Loaded with
+======================  ===================================================
+``fire_small_r[m]``     The small count after the changes of this cycle
+                        plus ``slot_delta[m]``, saturated like ``small_r``
+``fire_down_r[m]``,     The planners' level of ``fire_small`` for a merge
+``fire_keep_r[m]``,     change of -1, 0 and +1
+``fire_up_r[m]``
+``alloc_hit_r[m]``      See above
+======================  ===================================================
+
+In the next cycle the refresh planner takes the ``fire_*_r`` levels where
+``alloc_hit_r[m]`` is set and ``level_*_r`` elsewhere, and the merge bits
+select among the three. So the refresh planner's inputs are registers
+through a 2-to-1 and a 3-to-1 select, with no adder. The lookahead planner
+adds the slot's change to ``fire_small_r[m]`` or ``small_r[m]``, selected
+by ``alloc_hit_r[m]``, which removes one adder from its path. The fire
+decision is not on any of these loads, because the registers load in every
+cycle and only ``alloc_hit_r`` says whether they apply.
+
+Counts and capacities stay exact
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The table of "Counts seen by the planners" keeps its rows. The only new
+thing is where the allocation in X1 is folded in. ``fire_small_r`` is
+``small_r`` of the next cycle plus the fired change, computed from the same
+terms (the merge and the initializer's block of this cycle, the allocation
+in X1 of this cycle, and ``slot_delta``), so where ``alloc_hit_r`` is set it
+equals the old ``small_r + alloc_delta_r``. The saturation at 65 still
+leaves it exact up to 33 after the takes of the allocations in X1 and in the
+slot. Orders without ``alloc_hit_r`` have no change from the allocation in
+X1, so the registered levels are the old ones. The capacities are not
+touched: ``cap_r`` already folds the fired allocation in its own cycle, and
+the planners add both merges as before. ``refresh_counts_are_current``,
+``lookahead_counts_are_current``, ``fresh_cap_is_current`` and
+``fired_plan_is_current`` check all of this against the exact counts in
+every simulation.
+
+Cost in cycles
+^^^^^^^^^^^^^^
+
+None. An allocation behind a free of its order still fires three cycles
+after the free, the free delays an allocation by 3 at most, and alternating
+allocation and free at one order still takes four cycles a pair, because the
+refresh stays a one-cycle stage and the proof bit still lets the allocation
+fire in the free's X3.
+
+If the refresh planner alone still misses the placed clock, the next cut is a
+refresh of two stages, with the counts of ``t-1`` planned in ``t``. A plan
+would then miss the merges of two cycles, the proof bit covers only one, and
+an allocation behind a free whose merge its plan reads would fire one cycle
+later (a delay of 4, the bound). Alternating pairs would keep four cycles,
+because they fire on the proof bit. We do not plan that now.
+
+``tkv_split_plan`` does not change. ``tkv_split_engine`` and
+``tkv_coalesce`` do not change for either family.
+
+Tests and proofs
+^^^^^^^^^^^^^^^^
+
+- ``make formal-issue``: the harness drives the new inputs (the entry behind
+  the head, the accepted request, ``i_busy_soon`` and ``i_refill`` under
+  their contracts) and keeps the progress proofs. The free wait bound stays
+  three cycles of bubble once the maps are calm. The bound of seven reads
+  that nobody follows per allocation is a concurrent assertion, and it goes
+  into the proof too if the induction closes with it.
+- New concurrent assertions in ``tkv_issue``: every fired free was read in
+  the cycle before (kept), a read for the head names ``i_op`` and one for the
+  slot names ``slot_op_r`` (``a_head_read_matches``, ``a_slot_read_matches``),
+  every copy equals ``ahead_r`` qualified for its consumer, and no read is
+  presented while the slot's allocation is short in ``t`` and ``t+1``.
+- ``make -C dv/unit/split_plan test`` is unchanged, as the planner is.
+- Top-level: the figures of ``make -C dv test-small``, ``test-chain`` and
+  ``test-mid`` for the free latency, the delay by a free and
+  ``test_alternating_alloc_free``, measured again.
+
+Interface text
+^^^^^^^^^^^^^^
+
+Nothing seen at the ports changes: no latency, throughput or hold figure
+moves, and the early read is internal. ``interface.rst`` keeps its text.
+
+Refill stage in the free map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The refill register
+^^^^^^^^^^^^^^^^^^^
+
+Before this change a leaf word that the walker took was read, searched for
+its lowest set bit and appended to the back of the queue in one cycle, the
+load cycle ``T+1``. The same cycle drained every further staged block from
+``stage_bits_r`` through the search into the queue. After placement this is
+the refill family of the study (-828 ps): the leaf read data, the six levels of
+``first_set``, the append select of every entry, the log shifter and the
+entry load, with the found block fanned out to all 16 entries.
+
+We cut it with one new register in ``tkv_free_map``, the refill register
+(``refill_valid_r``, ``refill_block_r``). The search result is registered
+there instead of going into the queue, and in the next cycle the register is
+appended to the back of the queue. The search now ends in a flop, and the
+queue sees only registers on its append input. The register holds the lowest
+block outside the queue, so it is one more place that a free block can be in,
+beside the queue, the staging, the pending buffer and the bitmap. It is
+counted in ``rest_r`` until it is appended.
+
+=========  ==========================================  =========================
+Cycle      Before                                      With the refill register
+=========  ==========================================  =========================
+``T-2``    Take proposed on the leaf port              Same
+``T``      Take confirmed                              Same
+``T+1``    Word loaded, lowest block appended, rest    Word loaded, lowest block
+           staged                                      into ``refill_block_r``,
+                                                       rest staged
+``T+2``    Block counted in ``o_queue_count``, next    Refill block appended,
+           staged block appended                       next staged block into
+                                                       the register
+``T+3``    --                                          Block counted in
+                                                       ``o_queue_count``
+=========  ==========================================  =========================
+
+A word still loads in every cycle when every word holds one block, because
+the load needs only an empty staging, and the staging is empty once its last
+block has moved into the refill register. A word of many blocks still hands
+one block per cycle to the queue. Every refill therefore ends exactly one
+cycle later than before, whatever the layout, and no other timing changes.
+
+Queue append with an update
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A refill register that is loaded must be appended in the next cycle, whatever
+update arrives then, because there is no second register behind it. The map
+therefore loads it in cycle ``t`` only when the queue will have room for it in
+``t+1`` (``queue_after`` of ``t`` below 16, where ``queue_after`` already
+counts the append of ``t``), and ``tkv_free_queue`` takes an append in the
+same cycle as an insert or a remove. The append is applied first: the
+appended block is written at index ``count_r``, and the sorted insert, the
+remove, ``o_op_within`` and the eviction all work on the queue with that block
+as its last entry. We call this the queue's view. An insert into a full view
+evicts the last entry of the view, which may be the appended block itself.
+The compares meet the appended block through a select on registers only
+(``count_r`` and the refill register), so the update's path from ``i_upd`` is
+as long as before.
+
+================  ==========================================================
+Queue port        Meaning, changed rows only
+================  ==========================================================
+``i_app_valid``   Append ``i_app_block`` at the back. It may now come with an
+                  insert or a remove but never with a tail, and it requires
+                  ``o_count`` below 16
+``o_op_within``   Some entry of the view is at or above ``i_op_block``
+``i_ins_valid``   Sorted insert into the view. A full view evicts its last
+                  entry
+``i_rem_valid``   Remove a block of the view, the appended block included
+``o_evict_block`` Last entry of the view
+================  ==========================================================
+
+The count follows ``count_r + app + ins - evict - rem - pop``, and a tail
+still sets it to one. A pop never meets an insert or remove, as before.
+
+Placement with the refill register
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The placement rules keep their form, with the view in place of the queue:
+
+- An insert joins the queue when some entry of the view is at or above it,
+  or when the view has room and either everything outside the queue is the
+  refill block (``rest_r`` equals ``refill_valid_r``) or the staging is ordered
+  and the insert lies in a word below the staged one. The room of the view is
+  ``count_r + refill_valid_r`` below 16.
+- An insert into the staged word joins the staging, and any other insert goes
+  to the bitmap.
+- A remove of the refill block is a remove from the view. It cancels nothing
+  else, and the block leaves the map in that cycle.
+- An evicted refill block goes where any evicted entry goes, to the staging
+  when it is in the staged word and to the pending buffer otherwise.
+- A new refill block is taken from the staging only in a cycle with no
+  insert, remove or eviction on the staged word (as the drain before), with
+  a tail never possible because ``rest_r`` is not zero.
+
+The walker starts only when something outside the queue is not the refill
+block (``rest_r`` above ``refill_valid_r``), and ``walk_drop`` and the room
+checks of the walker use the room of the view. While the refill register is
+loaded the staging is never in ``S_BACK``, because a refill block is taken only
+when the queue keeps room, and ``S_BACK`` is entered only when it fills.
+
+For example, the queue holds 15 blocks ending at 30 and leaf word 1 holds
+blocks 69 and 73. In ``T+1`` the word loads, 69 goes into the refill register
+and 73 stays staged. In ``T+2`` a free inserts 50. It is below 69, so it joins
+the view of 16 entries and evicts 69, which is in the staged word and goes
+back to the staging. The queue now holds 16 blocks ending at 50, the staging
+holds 69 and 73 and is written back. Had the free inserted 71 instead, 71 would
+be above the full view and would join the staging, while 69 is appended.
+
+Hazards
+^^^^^^^
+
+Each of these was worked through the rules above.
+
+Refill racing an insert below its word
+  An insert below a take in flight, from its proposal to ``T``, still kills
+  the take, and the walker restarts from the top. In the load cycle an insert
+  below the loaded word joins the queue (the staging is ordered), after the
+  refill block if it is above it and before it otherwise. In ``T+2`` and
+  later an insert below the refill block joins the view and, with 16 in the
+  view, evicts the refill block back to the staging. None of these needs the
+  search result, so the insert paths do not grow.
+Refill racing a remove below its word
+  A remove of a queue entry or of the refill block is a remove from the view,
+  and the append of the same cycle still goes in. A remove of the staged
+  block that would be searched next holds the refill register empty for one
+  cycle, as it held the drain before. A remove in the bitmap below the walker
+  leaves a zero word that the walker reads or takes and passes, as before.
+Probe of the word being taken
+  A probe in the load cycle still reads the loaded word through
+  ``probe_take``. From ``T+2`` on the block is in the refill register, the
+  staging or the queue, and the probe answer adds a compare with
+  ``refill_block_r`` to the places it checks. ``a_probe_one_place`` and
+  ``a_probe_matches`` cover it.
+Early read meeting a walker take and a pending write on one word
+  The leaf port rules do not change. An early read still has the port before
+  a take and a read-modify-write, a take or pending write still needs no
+  probe in its nominal cycle and two cycles before, and both are confirmed
+  again in their nominal cycle. The refill register is filled after the word
+  has been read and zeroed, so it never meets the port. If the early read
+  reaches the map at another cycle relative to its probe (see the early read
+  section), ``ahead_read_r`` is lengthened to keep "two cycles before the
+  nominal cycle" exact, and nothing in the refill stage depends on it.
+REINIT or a clear in mid-take
+  A clear drops the refill register with the staging, the takes in flight and
+  the walker, and the queue and ``rest_r`` are cleared in the same cycle. A
+  clear in the cycle in which the register would be appended appends nothing,
+  because the append is gated with ``quiet``.
+
+New assertions: the refill block is above the last queue entry and below
+every staged and pending block, is not staged, is not loaded while the
+staging is in ``S_BACK``, and is always appended or removed in the cycle after
+it is loaded. ``a_rest_covers`` also covers the refill register.
+
+Refill time and the port hold
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The refill time ``R`` of the port hold ``H`` grows by one cycle for every
+layout. With one free block in every leaf word, or up to 16 in one word, it
+becomes ``R = 16 + S + 5``, that is 22 cycles at 2^12 pages, 23 from 2^13 to
+2^18 and 24 at 2^19 and 2^20. With one free block in every level-1 word the
+walker still takes two cycles a block, and the refill at 2^20 pages takes 39
+cycles. ``H`` grows by one for every order at which a request waits for a
+refill. The testbench figure ``leaf_word_refill`` must follow (its start term
+becomes 5).
+
+The latency bounds do not change. A batch right behind a batch, and the
+scattered batches of ``test_batch_scattered``, are held at the port until the
+refill is complete, so the younger batch is accepted one cycle later and its
+latency, counted from acceptance, is the same. The one case that waits inside
+for a refill, a request accepted on a stocked order just before a free pushes
+the last entry out (``test_lone_batch_behind_free_insert``), takes one cycle
+more, 12 to 14 cycles against 20. A free is not delayed, because its merged
+insert enters the view in its X3 and shows in ``o_queue_count`` in the next
+cycle, as before, so the free bound (16 of 16 on the chain build) and the
+delay of an allocation by a free are unchanged. The throughput runs lose at
+most one cycle for every refill that holds a request. They rarely wait for a
+refill, and the figures are measured again in the build.
+
+=================================  ============================================
+Bound                              Effect of the refill stage
+=================================  ============================================
+Allocation and batch, 20 cycles    None from acceptance. A held request is
+                                   accepted one cycle later per refill
+Batch behind a batch, 20 cycles    None from acceptance
+Free, ``2*MAX_ORDER+8``            None
+Delay of an allocation by a free   None
+Port hold ``H``                    One cycle more per order waited for
+Throughput                         At most one cycle per refill that holds a
+                                   request
+=================================  ============================================
+
+Proposed text for the interface
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the port hold paragraph, replace the sentences on ``R`` with:
+
+   With one free block in every leaf word, or up to 16 in one word,
+   ``R = 16 + S + 5``, where ``S`` is the number of summary levels above the
+   order-0 leaf of NUM_PAGES/64 words (divided by 64, rounding up, until one
+   word is left). ``S`` is 1 at 2^12 pages, 2 from 2^13 to 2^18 and 3 at
+   2^19 and 2^20, so ``R`` is 22, 23 and 24 cycles. With one free block in
+   every level-1 word the walker takes two cycles a block (39 cycles at
+   2^20 pages).
+
+The refill table of the walker section gets one more cycle in its free map
+column (23 / 24, 39 at 2^20 and 22 at 2^12), measured again by ``make -C
+dv/unit/free_map test``. The walker column stays, because the walker
+testbench models the leaf port and the queue without the map.
+
+The map side of the other families
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The map, the walker, the levels and the pending buffer will take the
+registered ``o_busy`` and ``o_idle``, the reset out of ``quiet`` and of the
+levels' enables, and the early read's new timing exactly as the handshake,
+reset and early read sections state them. What the map can give today:
+``busy_r`` already covers the clear, so ``o_busy`` from ``busy_r`` alone
+falls one cycle after the leaf and summary RAMs finish, and a registered
+``o_idle`` rises and falls one cycle after the present one.
+
+Tests
+^^^^^
+
+``make -C dv/unit/free_map test`` gets directed cases for the refill
+register: an insert below it and one above it in its append cycle with 15
+entries queued, a remove of the refill block in its append cycle, a probe of
+it, and a clear in the cycle in which it is loaded and in the one in which it
+is appended. The refill layouts print the new figures. The free queue proof
+(``make formal-free_queue``) is extended to an append beside an insert or a
+remove, with the eviction of the appended block.
+
 Units and their contracts
 -------------------------
 
