@@ -140,12 +140,12 @@ waits, at most the orders from its own up, each counted once: ``W_e`` is
 ``R``, the refill time of 16 blocks at that order for the pool's layout
 (``architecture.rst``, refill walker), when it waits for a refill there,
 and 16 when it waits for the free map of that order to drain. With one free
-block in every leaf word, or up to 16 in one word, ``R = 16 + S + 4``, where
+block in every leaf word, or up to 16 in one word, ``R = 16 + S + 5``, where
 ``S`` is the number of summary levels above the order-0 leaf of
 NUM_PAGES/64 words (divided by 64, rounding up, until one word is left).
 ``S`` is 1 at 2^12 pages, 2 from 2^13 to 2^18 and 3 at 2^19 and 2^20, so
-``R`` is 21, 22 and 23 cycles. With one free block in every level-1 word the
-walker takes two cycles a block (38 cycles at 2^20 pages). ``t`` is 1
+``R`` is 22, 23 and 24 cycles. With one free block in every level-1 word the
+walker takes two cycles a block (39 cycles at 2^20 pages). ``t`` is 1
 when it waits for the order table, whose mark buffer of at most 9 entries
 of 16 words drains one word per cycle. Once the block holds the request at an
 order it accepts no FREE that probes that order until the request is
@@ -277,10 +277,21 @@ MAX_ORDER 4 and one range of base 5 and count 6, the pool starts with page 0
 Reset and initialization
 ------------------------
 
-While ``i_rst_n`` is low, and until initialization completes after it,
-``o_req_ready`` and ``o_rsp_valid`` are low and ``STATUS.INIT_BUSY`` reads 1.
-A reset discards every outstanding request and every live allocation.
-``STATUS.INIT_BUSY`` tells when initialization has finished.
+``i_rst_n`` is registered once before it reaches the logic, so the block
+acts on it two cycles late. The logic is reset at the second rising edge
+after the first edge at which ``i_rst_n`` is low, at every edge after that
+while it stays low, and at the second edge after the last edge at which it is
+low. One edge with ``i_rst_n`` low is enough for a reset.
+
+From the cycle after the first edge with ``i_rst_n`` low, and until
+initialization completes, ``o_req_ready`` and ``o_rsp_valid`` are low. No
+request is accepted and no response is given in that time. Every other output
+takes its reset value from the third cycle after that first edge, and
+``STATUS.INIT_BUSY`` reads 1 from then until initialization completes. A
+reset discards every outstanding request and every live allocation,
+including any request that the stream saw accepted in the cycle before the
+first low edge. The first APB transfer after a reset may start its setup phase
+in the third cycle with ``i_rst_n`` high.
 
 Initialization first clears every RAM. The clear takes ``C`` cycles, the
 depth of the order-0 free leaves and allocated bits (``NUM_PAGES / 64``
@@ -300,30 +311,35 @@ The initializer then walks the pool as described above, one step every two
 cycles. A step either emits one block of the initial pool or, at a reserved
 page, jumps to the end of the lowest-numbered range that holds the page,
 clipped to NUM_PAGES. Overlapping ranges therefore cost one jump each. With
-``B`` blocks and ``J`` jumps, ``STATUS.INIT_BUSY`` reads 1 for exactly
-``C + 2 * (B + J) + 10`` cycles, counted from the first cycle with
-``i_rst_n`` high. The 10 cycles are two that issue the clear, two in which
-the registered busy flags of the maps fall after it, the cycle that ends the
-walk and five in which the engine must be idle before ``INIT_BUSY`` falls.
+``B`` blocks and ``J`` jumps, ``STATUS.INIT_BUSY`` falls exactly
+``C + 2 * (B + J) + 17`` cycles after the first cycle with ``i_rst_n`` high
+(that first cycle counts as cycle 1, as before). The 17 cycles are two in
+which the logic leaves reset, two that issue the clear, four in which the
+busy flags of the RAMs reach the initializer after it, the cycle that ends the
+walk and eight in which the last blocks settle and the engine must be idle
+before ``INIT_BUSY`` falls.
 
 At 2^20 pages with no reserved range the walk emits 2,048 blocks of order 9
-and no jump, so initialization takes 129 + 4,096 + 10 = 4,235 cycles
+and no jump, so initialization takes 129 + 4,096 + 17 = 4,242 cycles
 (``make -C dv test-default`` prints it). At
 2^14 pages and MAX_ORDER 10 with the ranges (700, 300), (900, 1000),
 (8191, 2) and (16000, 1000) the walk emits 53 blocks and jumps four times,
 from page 700 to 1000, from 1000 to 1900, from 8191 to 8193 and from 16000 to
-the end of the pool, so it takes 128 + 2 * 57 + 10 = 252 cycles
+the end of the pool, so it takes 128 + 2 * 57 + 17 = 259 cycles
 (``make -C dv test-mid``).
 
 After a ``CTRL.REINIT`` write the initializer first waits until the engine is
 idle, which means that no accepted request waits for its response to be
 written, no update is pending in a free map or the order table, and every
 free map's queue holds its lowest free blocks. It must see the engine idle
-for five cycles in a row. ``STATUS.INIT_BUSY`` then reads 1 for
-``W + C + 2 * (B + J) + 15`` cycles from the cycle after the write, where
-``W`` counts the cycles before that run of five idle cycles begins (0 on an
-idle engine). A REINIT on an idle block of 2^20 pages with no reserved range
-therefore takes 4,240 cycles.
+for five cycles in a row, and it sees the idle state of the engine two cycles
+late. ``STATUS.INIT_BUSY`` then reads 1 for
+``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write, where
+``W`` counts the cycles after the write before the initializer's run of five
+idle cycles begins. ``W`` is 0 when the engine was idle in the write cycle and
+the two cycles before it, and otherwise two more than the cycles until the
+engine is idle. A REINIT on an idle block of 2^20 pages with no reserved range
+therefore takes 4,245 cycles.
 
 The top-level testbench checks every initialization against this time, after
 reset and after every REINIT, and fails if ``STATUS.INIT_BUSY`` falls earlier
