@@ -312,8 +312,7 @@ cycles. A step either emits one block of the initial pool or, at a reserved
 page, jumps to the end of the lowest-numbered range that holds the page,
 clipped to NUM_PAGES. Overlapping ranges therefore cost one jump each. With
 ``B`` blocks and ``J`` jumps, ``STATUS.INIT_BUSY`` falls exactly
-``C + 2 * (B + J) + 17`` cycles after the first cycle with ``i_rst_n`` high
-(that first cycle counts as cycle 1, as before). The 17 cycles are two in
+``C + 2 * (B + J) + 17`` cycles after the first cycle with ``i_rst_n`` high. The 17 cycles are two in
 which the logic leaves reset, two that issue the clear, four in which the
 busy flags of the RAMs reach the initializer after it, the cycle that ends the
 walk and eight in which the last blocks settle and the engine must be idle
