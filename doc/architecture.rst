@@ -250,8 +250,13 @@ F+2    high                         first edge out of reset. The initializer
                                     starts its clear
 =====  ===========================  ===========================================
 
-In the two cycles after edge E the block runs on and its ports behave as
-before the reset. Every operation still inside the engine at E+2 is
+In the two cycles after edge E the block runs on, but ``tkv_top`` ANDs
+every ``o_req_ready`` and ``o_rsp_valid`` with ``rst_in_r``, so from the cycle
+after E the ports accept nothing and show no response, as before this change.
+Without that gate a request with a decode error accepted at E or E+1 would be
+answered at the port before the reset reaches the front end. What the front
+end accepts or answers internally in those cycles is discarded at E+2 and is
+never seen. Every operation still inside the engine at E+2 is
 discarded, because its response slot, queue and stage valids are reset at
 that edge. An allocation whose X1 falls on E+2 pops nothing, since the queue
 counts are reset at the same edge, and a RAM write that lands at E+2 is
@@ -316,8 +321,11 @@ on a map whose ``o_busy`` is low in ``t`` sends its X3 update in ``t+3``, the
 last cycle of the four that the low ``o_busy`` covers.
 
 ``o_idle`` is a register loaded with today's idle expression, so it shows the
-idle of the cycle before. Every unit that reports idle does the same, so the
-AND of the idle flags is the old AND delayed by exactly one cycle, and a
+idle of the cycle before. The front end is the exception: its ``o_idle`` is
+loaded with the next-cycle value, like ``o_busy``, because STATUS.IDLE reads
+it and must go to 0 in the cycle after an acceptance, and ``tkv_top`` delays
+it by one more register for the engine's AND. Every input of that AND then
+lags by exactly one cycle, so it is the old AND delayed by one cycle, and a
 handoff between two units that was covered before stays covered.
 
 =================  ==============================  ===============================
@@ -337,7 +345,8 @@ Unit               ``o_busy``                      ``o_idle``
                                                    !slot_valid_r``
 ``tkv_frontend``   --                              ``idle_r``, loaded with the
                                                    empty issue queue and no
-                                                   pending slot
+                                                   pending slot of the next
+                                                   cycle (no lag)
 ``tkv_bank_ram``,  ``o_busy`` and ``o_empty`` from  --
 ``tkv_ram``        one clearing register (the
                    grouped file folds its sweep
@@ -363,9 +372,10 @@ Initializer, clear settle                2 cycles   1 cycle (table below)
 Initializer, block into a pending        2 cycles   1 cycle (table below)
 buffer
 =======================================  =========  ===========================
-STATUS.IDLE comes from the front end's ``o_idle`` and now reads 1 one cycle
-after the last response of the engine is written, which the interface allows
-(it gives no cycle).
+STATUS.IDLE comes from the front end's ``o_idle`` and reads exactly as
+before. The initializer sees the engine's idle state two cycles late (the
+delayed front-end copy or the unit's own lag, then ``engine_idle_r``), which
+the interface's definition of ``W`` for a REINIT states.
 
 Initializer handshake
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1300,10 +1310,14 @@ refill is complete, so the younger batch is accepted one cycle later and its
 latency, counted from acceptance, is the same. The one case that waits inside
 for a refill, a request accepted on a stocked order just before a free pushes
 the last entry out (``test_lone_batch_behind_free_insert``), takes one cycle
-more, 12 to 14 cycles against 20. A free is not delayed, because its merged
-insert enters the view in its X3 and shows in ``o_queue_count`` in the next
-cycle, as before, so the free bound (16 of 16 on the chain build) and the
-delay of an allocation by a free are unchanged. The throughput runs lose at
+more, 12 to 14 cycles against 20. A free queued right behind such an
+allocation fires only after it, so its latency equals the allocation's and
+grows by the same cycle. On a lone stream at MAX_ORDER 4 a FREE accepted two
+cycles after that allocation is answered in 12 to 14 cycles against its bound
+of 16, a margin that shrinks with every summary level of a larger pool. A free
+that waits for nothing is not delayed, because its merged insert enters the
+view in its X3 and shows in ``o_queue_count`` in the next cycle, as before,
+and the delay of an allocation by a free is unchanged. The throughput runs lose at
 most one cycle for every refill that holds a request. They rarely wait for a
 refill, and the figures are measured again in the build.
 
@@ -1313,7 +1327,9 @@ Bound                              Effect of the refill stage
 Allocation and batch, 20 cycles    None from acceptance. A held request is
                                    accepted one cycle later per refill
 Batch behind a batch, 20 cycles    None from acceptance
-Free, ``2*MAX_ORDER+8``            None
+Free, ``2*MAX_ORDER+8``            One cycle more for a free queued behind an
+                                   allocation that waits inside for a refill,
+                                   none otherwise
 Delay of an allocation by a free   None
 Port hold ``H``                    One cycle more per order waited for
 Throughput                         At most one cycle per refill that holds a
