@@ -509,67 +509,16 @@ Requirements on other units
 Interface text
 ^^^^^^^^^^^^^^
 
-Proposed replacement for the section "Reset and initialization" of
-``interface.rst`` from its start to the REINIT paragraph, and for its
-figures:
-
-   ``i_rst_n`` is registered before it reaches the logic, so the block acts
-   on it two cycles late. The logic is reset at the second rising edge after
-   the first edge at which ``i_rst_n`` is low, and at every edge up to the
-   second after the last edge at which it is low. A reset needs
-   ``i_rst_n`` low at one rising edge. In the two cycles after that first
-   edge the block runs on and its ports behave as before, and a request
-   accepted at one of the next two edges is discarded with every other
-   outstanding request. From the third cycle after the first low edge, and
-   until initialization completes, ``o_req_ready`` and ``o_rsp_valid`` are
-   low and ``STATUS.INIT_BUSY`` reads 1. A reset discards every outstanding
-   request and every live allocation. The logic is still in reset in the
-   first two cycles with ``i_rst_n`` high, so the first APB transfer may
-   start its setup phase in the third.
-
-   [clear paragraph and table of ``C`` unchanged]
-
-   The initializer then walks the pool as described above, one step every
-   two cycles. [...] With ``B`` blocks and ``J`` jumps,
-   ``STATUS.INIT_BUSY`` reads 1 for exactly ``C + 2 * (B + J) + 17`` cycles,
-   counted from the first cycle with ``i_rst_n`` high. The 17 cycles are two
-   in which the logic is still in reset, two that issue the clear, four in
-   which the busy flags of the RAMs reach the initializer after it, the cycle
-   that ends the walk and eight in which the last blocks settle and the
-   engine must be idle before ``INIT_BUSY`` falls.
-
-   At 2^20 pages with no reserved range [...] initialization takes
-   129 + 4,096 + 17 = 4,242 cycles. At 2^14 pages and MAX_ORDER 10 with the
-   ranges [...] it takes 128 + 2 * 57 + 17 = 259 cycles.
-
-   [REINIT paragraph] ``STATUS.INIT_BUSY`` then reads 1 for
-   ``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write [...]
-   A REINIT on an idle block of 2^20 pages with no reserved range therefore
-   takes 4,245 cycles.
-
-The split of the 17 and the 20 into named cycles is what the RTL must show
-once built. The totals come from the table above (two reset cycles, one for
-the clear copy, one for the busy register, three more of drain settle) and
-are checked by the top-level testbench, which the verification side updates:
-``INIT_RESET_CYCLES`` 17, ``INIT_REINIT_CYCLES`` 20, the reset checks of the
-testbench loop (every control output known and ``o_req_ready`` and
-``o_rsp_valid`` low) from the fourth cycle with ``i_rst_n`` low instead of
-the second, the first STATUS poll two cycles after the release, and a reset
-shorter than three cycles (``reset(cycles=2)`` in
-``test_tkv_closure.py`` and ``test_tkv_load.py``) with the first
-initialization cycle of the testbench at the release but the ports still
-running for the first two cycles after the first low edge. ``make gls``
-needs no change to ``syn/gls.mk``.
-
-A scratch copy of the tree (outside ``/work/main``) with this section's RTL,
-the two requirements on the free map and the issue unit applied in their
-simplest form and those testbench changes gave exactly these figures on the
-small build: 1,117 cycles after reset against ``64 + 2 * (514 + 4) + 17``,
-and REINIT times of ``W + C + 2 * (B + J) + 20`` with ``W`` of 0, 10 and 12
-(``make -C dv test-small`` with ``test_alloc_every_order`` and the four
-REINIT tests, all passing), and 259 cycles after reset and REINIT times
-with a constant of 20 on the mid build (``test_alloc_every_order`` and
-``test_port_reinit_time``). The chain build was not run there.
+The section "Reset and initialization" of ``interface.rst`` states the
+registered reset, the port gate and the new times: ``INIT_BUSY`` falls
+``C + 2 * (B + J) + 17`` cycles after the first cycle with ``i_rst_n`` high
+(4,242 at 2^20 pages with no reserved range, 259 on the mid build), and a
+REINIT takes ``W + C + 2 * (B + J) + 20`` cycles (4,245 on an idle 2^20-page
+block). The 17 are the 10 of before, two reset cycles, one for the clear
+copy, one for the busy register and three more of drain settle, and the 20
+are the 15 of before and the same five. The top-level testbench checks both
+exactly (``INIT_RESET_CYCLES`` and ``INIT_REINIT_CYCLES``), with resets of
+one, two and three cycles.
 
 Early read two cycles ahead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1336,23 +1285,15 @@ Throughput                         At most one cycle per refill that holds a
                                    request
 =================================  ============================================
 
-Proposed text for the interface
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Interface text for the refill
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-In the port hold paragraph, replace the sentences on ``R`` with:
-
-   With one free block in every leaf word, or up to 16 in one word,
-   ``R = 16 + S + 5``, where ``S`` is the number of summary levels above the
-   order-0 leaf of NUM_PAGES/64 words (divided by 64, rounding up, until one
-   word is left). ``S`` is 1 at 2^12 pages, 2 from 2^13 to 2^18 and 3 at
-   2^19 and 2^20, so ``R`` is 22, 23 and 24 cycles. With one free block in
-   every level-1 word the walker takes two cycles a block (39 cycles at
-   2^20 pages).
-
-The refill table of the walker section gets one more cycle in its free map
-column (23 / 24, 39 at 2^20 and 22 at 2^12), measured again by ``make -C
-dv/unit/free_map test``. The walker column stays, because the walker
-testbench models the leaf port and the queue without the map.
+The port hold paragraph of ``interface.rst`` gives ``R = 16 + S + 5``
+(22, 23 and 24 cycles, and 39 at 2^20 pages with one free block in every
+level-1 word). The refill table of the walker section gets one more cycle in
+its free map column, measured again by ``make -C dv/unit/free_map test``. The
+walker column stays, because the walker testbench models the leaf port and
+the queue without the map.
 
 The map side of the other families
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
