@@ -240,10 +240,11 @@ Figures of the units that have finished (`make pnr-table`):
 | `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 5,823 | +149.6 | +63.2 | +730.4 | +32.6 | 0 | 0 |
 | `tkv_issue` (`make pnr-tkv_issue`) | 15,814 | +63.1 | +74.3 | +545.9 | +35.8 | 0 | 0 |
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros) | 13,739 | +101.0 | +63.9 | +732.9 | +7.6 | 0 | 0 |
+| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
 
 Slack is in ps and every TNS is zero. The initializer, both free maps and
 the issue unit ran on RTL that is the same as this commit's outside its
-assertions. The other units are listed in the known issues with the
+assertions, and the coalescing engine on this commit's RTL of that unit. The other units are listed in the known issues with the
 figures of their global route.
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
@@ -297,12 +298,9 @@ for each figure is named beside it above.
   entries or a busy map puts it below the bound. The small build reaches 2.023 cycles per request in `test_random_mixed` and 2.215 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts exist for the
-  initializer, both free maps and the issue unit only. The other
+  initializer, both free maps, the issue unit and the coalescing engine only. The other
   units, with the figures of their global route at WC (cells, setup and
   hold WNS in ps, from the flow's metrics):
-  - The coalescing engine failed twice at pin placement, with 947 ports on
-    a die sized for its 1,200 cells (`make pnr-tkv_coalesce`, at 40% and at
-    30% utilization). Listed after two attempts.
   - The split engine did not finish its detailed route in two attempts. The
     second was stopped by the machine running out of memory. Its global
     route gave 17,381 cells, +150.4 and +50.6. Listed after two attempts.
