@@ -339,6 +339,8 @@ module tkv_frontend
 
   err_rec_t                                      err_r;
   err_rec_t                                      err_nxt;
+  logic                                          queue_empty_nxt;
+  logic                                          idle_r;
 
   // Payload decode
   //
@@ -777,8 +779,24 @@ module tkv_frontend
     end
   end
 
+  // Idle flag
+  //
+  // idle_r is loaded with the idle state of the next cycle, so it equals the
+  // empty queue and no pending slot in every cycle without their logic on
+  // its output.
+  assign queue_empty_nxt = !push && ((queue_count == '0) ||
+      ((queue_count == QUEUE_COUNT_W'(1)) && i_op_pop));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= queue_empty_nxt && !(|slot_pending);
+    end
+  end
+
   assign o_err  = err_r;
-  assign o_idle = queue_empty && !(|slot_pending);
+  assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
   a_one_accept :
@@ -909,6 +927,16 @@ module tkv_frontend
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      passed_since_stall_r[s] <= PASS_W'(NUM_STREAMS - 1));
   end
+
+  logic [NUM_STREAMS-1:0] check_pending;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_pending
+    assign check_pending[s] = |(g_stream[s].u_slots.used_r & ~g_stream[s].u_slots.filled_r);
+  end
+
+  a_idle_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_idle == (queue_empty && (check_pending == '0)));
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);

@@ -33,10 +33,15 @@ module tkv_init
   localparam int unsigned RSV_END_W = TKV_REQ_PAGE_W + 1;
   localparam logic [POS_W-1:0] POOL_END = POS_W'(NUM_PAGES);
 
-  // Busy is registered in every map, so we wait this long after the clear
-  // pulse, and after the last block, before trusting i_busy and i_idle.
-  localparam int unsigned SETTLE_CYCLES = 4;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  // The clear and the blocks reach the maps through copies one cycle later,
+  // and i_busy and i_idle come back through the registered flags of every
+  // unit and a register of the top. So we trust i_busy from the fourth cycle
+  // after the clear pulse, and i_idle from the eighth after the last block.
+  // Before a clear, the engine must be idle for IDLE_CYCLES cycles in a row.
+  localparam int unsigned CLEAR_CYCLES = 4;
+  localparam int unsigned DRAIN_CYCLES = 7;
+  localparam int unsigned IDLE_CYCLES = 5;
+  localparam int unsigned SETTLE_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -178,11 +183,11 @@ module tkv_init
     blk_block_nxt = blk_block_r;
 
     unique case (state_r)
-      // The engine must be idle for SETTLE_CYCLES in a row, because its idle
-      // flags are registered and lag the last acceptance.
+      // The count runs down over the first IDLE_CYCLES - 1 idle cycles, and
+      // the last one moves on.
       INIT_QUIESCE: begin
         if (!i_idle) begin
-          settle_nxt = SETTLE_W'(SETTLE_CYCLES);
+          settle_nxt = SETTLE_W'(IDLE_CYCLES - 1);
         end else if (settle_r != '0) begin
           settle_nxt = settle_r - SETTLE_W'(1);
         end else begin
@@ -193,7 +198,7 @@ module tkv_init
       INIT_CLEAR: begin
         clear_nxt  = 1'b1;
         done_nxt   = 1'b0;
-        settle_nxt = SETTLE_W'(SETTLE_CYCLES);
+        settle_nxt = SETTLE_W'(CLEAR_CYCLES);
         state_nxt  = INIT_CLEAR_WAIT;
       end
 
@@ -212,7 +217,7 @@ module tkv_init
           if (!walk_end) begin
             decide_nxt = 1'b1;
           end else if (blk_free) begin
-            settle_nxt = SETTLE_W'(SETTLE_CYCLES);
+            settle_nxt = SETTLE_W'(DRAIN_CYCLES);
             state_nxt  = INIT_DRAIN;
           end
         end else if (any_covered) begin
@@ -247,7 +252,7 @@ module tkv_init
     // Re-run from any state
     if (i_start) begin
       state_nxt     = INIT_QUIESCE;
-      settle_nxt    = SETTLE_W'(SETTLE_CYCLES);
+      settle_nxt    = SETTLE_W'(IDLE_CYCLES - 1);
       done_nxt      = 1'b0;
       blk_valid_nxt = 1'b0;
     end

@@ -36,6 +36,8 @@ module tkv_mark_buffer
     output word_t                    o_drain_bits,
     input  logic                     i_drain_grant,
 
+    // o_full is the full condition of the next cycle, for the table's busy
+    // register
     output logic o_full,
     output logic o_empty
 );
@@ -67,7 +69,6 @@ module tkv_mark_buffer
   ring_t                         tail_nxt;
   fill_t                         fill_r;
   fill_t                         fill_nxt;
-  logic                          full_r;
 
   // Check lookup
   // Alignment is left to the caller, which drops every order that the check
@@ -223,13 +224,11 @@ module tkv_mark_buffer
       head_r <= ring_t'(1);
       tail_r <= ring_t'(1);
       fill_r <= '0;
-      full_r <= 1'b0;
     end else begin
       mask_r <= mask_nxt;
       head_r <= head_nxt;
       tail_r <= tail_nxt;
       fill_r <= fill_nxt;
-      full_r <= fill_nxt > fill_t'(DEPTH - MARGIN);
     end
   end
 
@@ -238,7 +237,7 @@ module tkv_mark_buffer
     block_r <= block_nxt;
   end
 
-  assign o_full  = full_r;
+  assign o_full  = fill_nxt > fill_t'(DEPTH - MARGIN);
   assign o_empty = (fill_r == '0);
 
 `ifndef SYNTHESIS

@@ -96,7 +96,7 @@ module tkv_order_table
   word_addr_t                 drain_word;
   word_t                      drain_bits;
   logic                       drain_grant;
-  logic                       mb_full;
+  logic                       mb_full_nxt;
   logic                       mb_empty;
 
   tkv_mark_buffer #(
@@ -116,7 +116,7 @@ module tkv_order_table
       .o_drain_word (drain_word),
       .o_drain_bits (drain_bits),
       .i_drain_grant(drain_grant),
-      .o_full       (mb_full),
+      .o_full       (mb_full_nxt),
       .o_empty      (mb_empty)
   );
 
@@ -287,17 +287,33 @@ module tkv_order_table
   end
 
   // Clear and flow control
+  //
+  // busy_r takes the clear and the mark buffer's full condition together, in
+  // the cycle they stand for, so the front end and the initializer read one
+  // flop. idle_r shows the idle state of the cycle before.
+  logic clear_busy_nxt;
+  logic busy_r;
+  logic idle_r;
+  logic idle_now;
+
+  assign clear_busy_nxt = i_clear || (clear_busy_r && (|ram_busy));
+  assign idle_now = mb_empty && (stage_valid_r == '0) && !check_valid_r && !clear_busy_r
+      && (&ram_empty);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_busy_r <= 1'b0;
+      busy_r       <= 1'b0;
+      idle_r       <= 1'b1;
     end else begin
-      clear_busy_r <= i_clear || (clear_busy_r && (|ram_busy));
+      clear_busy_r <= clear_busy_nxt;
+      busy_r       <= clear_busy_nxt || mb_full_nxt;
+      idle_r       <= idle_now;
     end
   end
 
-  assign o_busy = clear_busy_r || mb_full;
-  assign o_idle = mb_empty && (stage_valid_r == '0) && !check_valid_r && !clear_busy_r
-      && (&ram_empty);
+  assign o_busy = busy_r;
+  assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
   if (MARK_RESERVE < 1) begin : g_bad_reserve

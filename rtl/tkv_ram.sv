@@ -66,8 +66,9 @@ module tkv_ram
     assign o_clearing = clearing_r;
 
     // Port requests
-    // Nothing reaches the macros in reset, because the callers' state is not
-    // known before the first reset edge.
+    // A write from the unknown state before the first reset edge may reach a
+    // macro. It does no harm, because the initializer clears every RAM
+    // before it builds the pool.
     logic        rd_en;
     logic        wr_en;
     macro_addr_t rd_macro_addr;
@@ -75,8 +76,8 @@ module tkv_ram
     word_t       wr_data;
 
     always_comb begin
-      rd_en         = i_rd_en && i_rst_n && !clearing_r;
-      wr_en         = (i_wr_en || clearing_r) && i_rst_n;
+      rd_en         = i_rd_en && !clearing_r;
+      wr_en         = i_wr_en || clearing_r;
       rd_macro_addr = macro_addr_t'(i_rd_addr);
       wr_macro_addr = clearing_r ? sweep_r : macro_addr_t'(i_wr_addr);
       wr_data       = clearing_r ? '0 : i_wr_data;
@@ -150,28 +151,38 @@ module tkv_ram
     // Clear sweep through the write register
     // The sweep loads the central write register like a write, so the last
     // macro row is written one cycle after the sweep ends and the clear runs
-    // one cycle longer.
+    // one cycle longer. clearing_r covers the sweep and that last cycle, so
+    // the busy flag is one flop.
     logic sweep_r_valid;
-    logic tail_r;
+    logic sweep_valid_nxt;
+    logic tail_nxt;
+
+    always_comb begin
+      sweep_valid_nxt = sweep_r_valid;
+      if (i_clear) begin
+        sweep_valid_nxt = 1'b1;
+      end else if (sweep_r_valid) begin
+        sweep_valid_nxt = !sweep_last;
+      end
+      tail_nxt = sweep_r_valid && sweep_last;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         sweep_r_valid <= 1'b0;
         sweep_r       <= '0;
-        tail_r        <= 1'b0;
+        clearing_r    <= 1'b0;
       end else begin
-        tail_r <= sweep_r_valid && sweep_last;
+        sweep_r_valid <= sweep_valid_nxt;
+        clearing_r    <= sweep_valid_nxt || tail_nxt;
         if (i_clear) begin
-          sweep_r_valid <= 1'b1;
-          sweep_r       <= '0;
+          sweep_r <= '0;
         end else if (sweep_r_valid) begin
-          sweep_r_valid <= !sweep_last;
-          sweep_r       <= sweep_r + 1'b1;
+          sweep_r <= sweep_r + 1'b1;
         end
       end
     end
 
-    assign clearing_r = sweep_r_valid || tail_r;
     assign o_clearing = clearing_r;
 
     // Central write register

@@ -34,6 +34,7 @@ module tkv_rsp_slots
     output count_t                                      o_rsp_count,
     output logic    [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] o_rsp_page,
 
+    // A slot taken and not yet written, as it will stand in the next cycle
     output logic o_pending
 );
 
@@ -151,7 +152,7 @@ module tkv_rsp_slots
   // cycle is counted free from the next one.
   assign o_alloc_slot = slot_t'(tail_r);
   assign o_slot_free  = !used_r[tail_r];
-  assign o_pending    = |(used_r & ~filled_r);
+  assign o_pending    = |(used_nxt & ~filled_nxt);
 
   assign o_rsp_valid  = used_r[head_r] && filled_r[head_r];
   assign o_rsp_tag    = tag_r[head_r];

@@ -111,19 +111,144 @@ module tkv_top
   logic                                             init_clear;
   logic                                             init_done;
   logic                                             init_start;
-  logic                                             engine_busy;
-  logic                                             engine_idle;
+  logic                                             engine_busy_r;
+  logic                                             engine_idle_r;
+  logic                                             front_idle_r;
+  logic                                             table_clear_r;
+  logic                                             issue_clear_r;
   qcount_t     [MAX_ORDER-1:0]                      queue_room;
   logic        [MAX_ORDER-1:0]                      queue_stocked;
   logic        [MAX_ORDER-1:0]                      queue_short;
   logic                                             front_idle;
   logic                                             issue_idle;
+  logic        [  NUM_STREAMS-1:0]                  front_req_ready;
+  logic        [  NUM_STREAMS-1:0]                  front_rsp_valid;
+  logic                                             port_open;
 
   logic        [  NUM_RSV-1:0][ TKV_REQ_PAGE_W-1:0] rsv_base;
   logic        [  NUM_RSV-1:0][ TKV_REQ_PAGE_W-1:0] rsv_count;
 
-  assign engine_busy = (|map_busy) | table_busy;
-  assign engine_idle = (&map_idle) & table_idle & issue_idle & front_idle;
+  // Reset pipeline
+  //
+  // i_rst_n reaches rst_in_r alone, and every unit is reset by its own copy
+  // of it one cycle later, so all of them leave reset at the same edge. Each
+  // copy is a kept process of its own, because synthesis merges flops that
+  // load the same net. Simulation starts the pipeline low so that the unit
+  // assertions stay off until the held-low input arrives, and the logic does
+  // not depend on it.
+`ifndef SYNTHESIS
+  /* verilator lint_off PROCASSINIT */
+  logic rst_in_r = 1'b0;
+  logic rst_table_r = 1'b0;
+  logic rst_front_r = 1'b0;
+  logic rst_issue_r = 1'b0;
+  logic rst_split_r = 1'b0;
+  logic rst_merge_r = 1'b0;
+  logic rst_init_r = 1'b0;
+  logic rst_regs_r = 1'b0;
+  logic rst_top_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+`else
+  logic rst_in_r;
+  logic rst_table_r;
+  logic rst_front_r;
+  logic rst_issue_r;
+  logic rst_split_r;
+  logic rst_merge_r;
+  logic rst_init_r;
+  logic rst_regs_r;
+  logic rst_top_r;
+`endif
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_in
+    rst_in_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_table
+    rst_table_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_front
+    rst_front_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_issue
+    rst_issue_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_split
+    rst_split_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_merge
+    rst_merge_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_init
+    rst_init_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_regs
+    rst_regs_r <= rst_in_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_rst_top
+    rst_top_r <= rst_in_r;
+  end
+
+  // Request and response handshakes
+  //
+  // The front end runs on for two cycles after the first edge that samples
+  // i_rst_n low, so we close its handshakes at the ports. rst_in_r covers the
+  // first of those cycles and the front end's own copy the second, which a
+  // reset of one edge needs.
+  assign port_open   = rst_in_r && rst_front_r;
+  assign o_req_ready = front_req_ready & {NUM_STREAMS{port_open}};
+  assign o_rsp_valid = front_rsp_valid & {NUM_STREAMS{port_open}};
+
+  // Initializer handshake
+  //
+  // Every idle flag lags the engine by one cycle, and the front end's, which
+  // STATUS.IDLE reads without a lag, is delayed here to match the others.
+  always_ff @(posedge i_clk) begin
+    if (!rst_top_r) begin
+      front_idle_r  <= 1'b1;
+      engine_busy_r <= 1'b0;
+      engine_idle_r <= 1'b1;
+    end else begin
+      front_idle_r  <= front_idle;
+      engine_busy_r <= (|map_busy) | table_busy;
+      engine_idle_r <= (&map_idle) & table_idle & issue_idle & front_idle_r;
+    end
+  end
+
+  // Clear copies of the order table and the issue unit
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_table_clear
+    if (!rst_top_r) begin
+      table_clear_r <= 1'b0;
+    end else begin
+      table_clear_r <= init_clear;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_issue_clear
+    if (!rst_top_r) begin
+      issue_clear_r <= 1'b0;
+    end else begin
+      issue_clear_r <= init_clear;
+    end
+  end
 
   tkv_frontend #(
       .NUM_PAGES  (NUM_PAGES),
@@ -133,15 +258,15 @@ module tkv_top
       .RSP_SLOTS  (RSP_SLOTS)
   ) u_frontend (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_front_r),
       .i_req_valid (i_req_valid),
-      .o_req_ready (o_req_ready),
+      .o_req_ready (front_req_ready),
       .i_req_tag   (i_req_tag),
       .i_req_op    (i_req_op),
       .i_req_order (i_req_order),
       .i_req_count (i_req_count),
       .i_req_page  (i_req_page),
-      .o_rsp_valid (o_rsp_valid),
+      .o_rsp_valid (front_rsp_valid),
       .i_rsp_ready (i_rsp_ready),
       .o_rsp_tag   (o_rsp_tag),
       .o_rsp_status(o_rsp_status),
@@ -174,8 +299,8 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_issue (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (init_clear),
+      .i_rst_n      (rst_issue_r),
+      .i_clear      (issue_clear_r),
       .i_op_valid   (op_valid),
       .i_op         (op_head),
       .o_op_pop     (op_pop),
@@ -207,7 +332,7 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_split (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_split_r),
       .i_fire       (alloc_fire),
       .i_op         (fire_op),
       .i_plan       (fire_plan),
@@ -224,7 +349,7 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_coalesce (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_merge_r),
       .i_fire        (free_fire),
       .i_op          (fire_op),
       .o_probe_valid (probe_valid),
@@ -239,13 +364,50 @@ module tkv_top
   );
 
   // Free maps, with the initializer on the update port while it builds the pool
+  //
+  // Every map takes its reset, the clear and the initializer's block through
+  // copies of its own, which the placer keeps beside the map.
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_map
+    localparam int unsigned BLOCK_BITS = $clog2(NUM_PAGES) - m;
+
+`ifndef SYNTHESIS
+    /* verilator lint_off PROCASSINIT */
+    logic rst_n_r = 1'b0;
+    /* verilator lint_on PROCASSINIT */
+`else
+    logic rst_n_r;
+`endif
+    logic                  init_clear_r;
+    logic                  init_valid_r;
+    logic [BLOCK_BITS-1:0] init_block_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin : p_rst
+      rst_n_r <= rst_in_r;
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin : p_init
+      if (!rst_top_r) begin
+        init_clear_r <= 1'b0;
+        init_valid_r <= 1'b0;
+      end else begin
+        init_clear_r <= init_clear;
+        init_valid_r <= init_blk.valid && (init_blk.order == order_t'(m));
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin : p_init_block
+      init_block_r <= init_blk.block[BLOCK_BITS-1:0];
+    end
+
     always_comb begin
       map_upd[m] = merge_upd[m];
-      if (init_blk.valid && (init_blk.order == order_t'(m))) begin
+      if (init_valid_r) begin
         map_upd[m].valid = 1'b1;
         map_upd[m].kind  = UPD_INSERT;
-        map_upd[m].block = init_blk.block;
+        map_upd[m].block = block_t'(init_block_r);
       end
     end
 
@@ -255,8 +417,8 @@ module tkv_top
         .ORDER    (m)
     ) u_map (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (init_clear),
+        .i_rst_n      (rst_n_r),
+        .i_clear      (init_clear_r),
         .i_ahead      (ahead_map[m]),
         .o_queue_block(queue_block[m]),
         .o_queue_count(queue_count[m]),
@@ -280,8 +442,8 @@ module tkv_top
       .MARK_RESERVE(MARK_RESERVE)
   ) u_order_table (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (init_clear),
+      .i_rst_n       (rst_table_r),
+      .i_clear       (table_clear_r),
       .i_ahead       (ahead_table),
       .i_mark        (mark),
       .i_check       (check),
@@ -296,13 +458,13 @@ module tkv_top
       .NUM_RSV  (NUM_RSV)
   ) u_init (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_init_r),
       .i_start    (init_start),
       .i_rsv_base (rsv_base),
       .i_rsv_count(rsv_count),
       .o_clear    (init_clear),
-      .i_busy     (engine_busy),
-      .i_idle     (engine_idle),
+      .i_busy     (engine_busy_r),
+      .i_idle     (engine_idle_r),
       .o_blk      (init_blk),
       .o_done     (init_done)
   );
@@ -317,7 +479,7 @@ module tkv_top
       .RSV_COUNT  (RSV_COUNT)
   ) u_regs (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_regs_r),
       .i_psel      (i_psel),
       .i_penable   (i_penable),
       .i_pwrite    (i_pwrite),
@@ -364,15 +526,17 @@ module tkv_top
 
   // Early reads name a block of the pool and never come during a clear
   a_ahead_in_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_top_r)
       ahead_table.valid |-> (32'(ahead_table.page) < NUM_PAGES) &&
-                            (32'(ahead_table.order) < MAX_ORDER) && !init_clear);
+                            (32'(ahead_table.order) < MAX_ORDER) && !init_clear &&
+                            !table_clear_r);
 
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_ahead_check
     a_ahead_map_in_pool :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_top_r)
         ahead_map[m].valid |-> (32'(ahead_map[m].page) < NUM_PAGES) &&
-                               (32'(ahead_map[m].order) <= m) && !init_clear);
+                               (32'(ahead_map[m].order) <= m) && !init_clear &&
+                               !g_map[m].init_clear_r);
   end
 
   // Port-level bookkeeping of every stream
@@ -396,22 +560,24 @@ module tkv_top
     logic                            rsp_taken;
     logic [          1:0]            slot_writes;
 
-    assign req_accept = i_req_valid[s] && o_req_ready[s];
-    assign rsp_taken = o_rsp_valid[s] && i_rsp_ready[s];
+    // The front end's own handshakes, which the port gate hides in the two
+    // cycles after the first low reset edge
+    assign req_accept = i_req_valid[s] && front_req_ready[s];
+    assign rsp_taken = front_rsp_valid[s] && i_rsp_ready[s];
     assign holding = accepted_r - TRACK_W'(rsp_taken);
     assign slot_writes = 2'(u_frontend.g_stream[s].u_slots.i_wr[0].valid) +
         2'(u_frontend.g_stream[s].u_slots.i_wr[1].valid) +
         2'(u_frontend.g_stream[s].u_slots.i_wr[2].valid);
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_top_r) begin
         accepted_r   <= '0;
         written_r    <= '0;
         unanswered_r <= '0;
       end else begin
         accepted_r <= holding + TRACK_W'(req_accept);
         written_r  <= written_r + TRACK_W'(slot_writes) - TRACK_W'(rsp_taken);
-        if ((accepted_r != '0) && !o_rsp_valid[s]) begin
+        if ((accepted_r != '0) && !front_rsp_valid[s]) begin
           unanswered_r <= (unanswered_r == WAIT_W'(ANSWER_LIMIT)) ? unanswered_r :
               unanswered_r + 1'b1;
         end else begin
@@ -436,20 +602,20 @@ module tkv_top
 
     // A response leaves only for an accepted request, oldest first
     a_response_after_accept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_rsp_valid[s] |-> (accepted_r != '0) && (written_r != '0));
+    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+        front_rsp_valid[s] |-> (accepted_r != '0) && (written_r != '0));
 
     a_response_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_rsp_valid[s] |-> o_rsp_tag[s] == tag_track_r[0]);
+    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+        front_rsp_valid[s] |-> o_rsp_tag[s] == tag_track_r[0]);
 
     // Every accepted request is written exactly once into its slot
     a_written_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_top_r)
         32'(written_r) + 32'(slot_writes) <= 32'(accepted_r) + 32'(req_accept));
 
     a_answered :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) unanswered_r < WAIT_W'(ANSWER_LIMIT));
+    assert property (@(posedge i_clk) disable iff (!rst_top_r) unanswered_r < WAIT_W'(ANSWER_LIMIT));
   end
 
   // Exclusive ownership of every page
@@ -498,13 +664,13 @@ module tkv_top
     own_overlap_r   <= 1'b0;
     own_free_live_r <= 1'b0;
     own_lost_r      <= 1'b0;
-    if (!i_rst_n) begin
+    if (!rst_top_r) begin
       own_check_r.valid <= 1'b0;
     end else begin
       own_check_r <= check;
     end
 
-    if (!i_rst_n || init_clear) begin
+    if (!rst_top_r || table_clear_r) begin
       for (int p = 0; p < NUM_PAGES; p++) begin
         own_r[p] <= OWN_NONE;
       end
@@ -578,15 +744,15 @@ module tkv_top
   end
 
   a_free_blocks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_overlap_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_overlap_r)
   else $error("free block inserted over a free page");
 
   a_free_not_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_free_live_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_free_live_r)
   else $error("page both free and allocated");
 
   a_owned_on_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_lost_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_lost_r)
   else $error("pop, remove or passed check of a page not held that way");
 `endif
 

@@ -618,6 +618,19 @@ module tkv_frontend_fv
     end
   end
 
+  // Idle in this cycle by the record: an empty issue queue and no slot taken
+  // by a pushed request that is not written yet
+  logic idle_expect;
+
+  always_comb begin
+    idle_expect = (queue_count_r == '0);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int j = 0; j < RSP_SLOTS; j++) begin
+        if (busy_r[s][j] && pushed_r[s][j] && !written_r[s][j]) idle_expect = 1'b0;
+      end
+    end
+  end
+
   // Properties, one group a proof
   always_comb begin
     if (started_r && i_rst_n) begin
@@ -625,6 +638,7 @@ module tkv_frontend_fv
       assert (links_hold);
       assert (ring_holds == '1);
       assert ((op_valid == (queue_count_r != '0)));
+      assert (idle == idle_expect);
       if (op_valid) assert (head_matches);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assert (rsp_valid[s] == oldest_answered[s]);

@@ -187,6 +187,16 @@ module tkv_rsp_slots_fv
     end
   end
 
+  // o_pending stands for the next cycle, so it is compared with the record
+  // one cycle later, after a cycle out of reset
+  logic pending_r;
+  logic running_r;
+
+  always_ff @(posedge i_clk) begin
+    pending_r <= pending;
+    running_r <= started_r && i_rst_n;
+  end
+
   always_comb begin
     if (started_r && i_rst_n) begin
       assert (outstanding <= seq_t'(RSP_SLOTS));
@@ -195,7 +205,7 @@ module tkv_rsp_slots_fv
       assert (oldest_busy == (outstanding != '0));
       assert (rsp_valid == (oldest_busy && oldest_written));
       if (rsp_valid) assert (rsp_matches);
-      assert (pending == any_waiting);
+      if (running_r) assert (pending_r == any_waiting);
     end
   end
 

@@ -32,6 +32,12 @@ CLEAR_BUSY_CYCLES = 40
 DRAIN_CYCLES = 12
 BUSY_SHARE = 0.3
 
+# The initializer trusts i_idle from the eighth cycle after the last block,
+# because the block reaches its map one cycle late and the idle flags come
+# back through two registers. A re-run waits for five idle cycles in a row.
+DRAIN_SETTLE = 7
+IDLE_RUN = 5
+
 # Cycles after a re-run's i_start in which the engine is still busy
 BUSY_ENGINE_CYCLES = 30
 
@@ -311,9 +317,64 @@ async def test_rerun_mid_walk(dut):
     compare("after re-runs", await bench.build_pool(len(want)), want)
 
 
+@cocotb.test()
+async def test_settle_counts(dut):
+    """With i_idle high throughout, the drain still waits out its seven
+    cycles after the last block, and a re-run clears two cycles after the
+    fifth idle cycle in a row."""
+    bench = InitBench(dut, seed=17)
+    await bench.start()
+    ranges = [(40, 3)]
+    want = expected_pool(bench, ranges)
+    for run in ("reset", "rerun"):
+        if run == "reset":
+            await bench.reset(ranges)
+        else:
+            dut.i_start.value = 1
+            await FallingEdge(dut.i_clk)
+            dut.i_start.value = 0
+            write = 0
+            idle_from = 3
+            clear_cycle = None
+            for cycle in range(1, 40):
+                dut.i_idle.value = int(cycle >= idle_from)
+                out = await bench.sample()
+                if out["clear"]:
+                    clear_cycle = cycle
+                    break
+                await FallingEdge(dut.i_clk)
+            assert clear_cycle is not None, "no clear pulse after the re-run"
+            fifth = idle_from + IDLE_RUN - 1
+            assert clear_cycle == fifth + 2, (
+                f"clear pulse {clear_cycle - write} cycles after i_start, expected two after the fifth idle cycle ({fifth})"
+            )
+            await FallingEdge(dut.i_clk)
+
+        blocks = []
+        last_block = None
+        done_cycle = None
+        for cycle in range(200 + CLEAR_BUSY_CYCLES + STEP_CYCLES * (len(want) + 8)):
+            dut.i_busy.value = 0
+            dut.i_idle.value = 1
+            out = await bench.sample()
+            if out["valid"]:
+                blocks.append((out["block"] << out["order"], out["order"]))
+                last_block = cycle
+            if out["done"]:
+                done_cycle = cycle
+                break
+            await FallingEdge(dut.i_clk)
+        compare(run, blocks, want)
+        assert done_cycle is not None, f"{run}: o_done never rose"
+        assert done_cycle - last_block == DRAIN_SETTLE + 2, (
+            f"{run}: o_done rose {done_cycle - last_block} cycles after the last block, expected {DRAIN_SETTLE + 2}"
+        )
+        await FallingEdge(dut.i_clk)
+
+
 # Runner
 
-COCOTB_TESTS = 5
+COCOTB_TESTS = 6
 
 BUILDS = [
     pytest.param(1 << 12, 4, id="p4096_o4"),

@@ -22,6 +22,10 @@ PAGE_W = 20
 # sees o_busy low.
 MARK_RESERVE = 7
 
+# The mark buffer holds two entries beyond the reserve, and the table is busy
+# while more than two are filled
+MARK_BUFFER_FREE = 2
+
 HOT_WINDOW = 1024
 PHASES = ("mixed", "mark_storm", "check_storm", "sparse")
 
@@ -326,6 +330,7 @@ class Bench:
         self.failures: list[str] = []
         self.busy_run = 0
         self.busy_longest = 0
+        self.status_before = False
 
     def drive(self, slot: Slot | None, clear: bool = False) -> None:
         dut = self.dut
@@ -407,6 +412,12 @@ class Bench:
         await ReadOnly()
         self.cycle += 1
 
+        # o_idle shows the cycle before, so it is low in the cycle after the
+        # status cycle of a check, whose write back is pending in that cycle
+        if self.status_before and as_int(dut.o_idle.value) != 0:
+            self.failures.append(f"cycle {self.cycle}: o_idle high in the cycle after the status cycle of a check")
+        self.status_before = self.inflight is not None
+
         if self.inflight is not None:
             got = as_int(dut.o_check_status.value)
             expect = self.inflight.expect
@@ -416,16 +427,21 @@ class Bench:
                     f"cycle {self.cycle}: check order {order} page {page}: "
                     f"got {STATUS_NAMES.get(got, got)}, expected {STATUS_NAMES[expect]}"
                 )
-            # The check writes its word back in this cycle, so it is pending
-            if as_int(dut.o_idle.value) != 0:
-                self.failures.append(f"cycle {self.cycle}: o_idle high in the status cycle of a check")
 
+        # o_busy is a register of the clear and the mark buffer's fill of
+        # the same cycle, with no lag
         busy = as_int(dut.o_busy.value)
+        clearing = as_int(dut.u_table.clear_busy_r.value)
+        fill = as_int(dut.u_table.u_mark_buffer.fill_r.value)
         if busy is None:
             self.failures.append(f"cycle {self.cycle}: o_busy unknown")
+        elif clearing is not None and fill is not None and busy != int(clearing or fill > MARK_BUFFER_FREE):
+            self.failures.append(
+                f"cycle {self.cycle}: o_busy {busy} with the clear at {clearing} and {fill} mark buffer entries"
+            )
         if busy:
             self.cover["busy_cycles"] += 1
-            if as_int(dut.u_table.mb_full.value):
+            if not clearing:
                 self.cover["busy_mark_buffer"] += 1
         if generate and as_int(dut.u_table.ram_busy.value):
             self.failures.append(f"cycle {self.cycle}: a table RAM raised o_busy outside a clear")
