@@ -822,17 +822,15 @@ module tkv_frontend
                    ((ring_free & o_req_ready) != '0) && !queue_full);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_stream
-    // A known request is the one decoded, and a grant that is not a repeat
-    // is always taken
+    // A known request that is still valid is the one decoded. A stream may
+    // drop its valid while the reset input of the top is low, and this unit
+    // runs on for two cycles after that, so the checks that the valid is
+    // still there sit at the ports in tkv_top.
     a_known_decode :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     known_r[s] |-> i_req_valid[s] && (dec_r[s] == decode_of(
+                     known_r[s] && i_req_valid[s] |-> (dec_r[s] == decode_of(
         i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]
     )));
-
-    a_grant_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_req_ready[s] && !repeat_r |-> i_req_valid[s]);
 
     // The claim charged at acceptance belongs to a request that is pushed
     a_claim_matches_push :

@@ -600,6 +600,18 @@ module tkv_top
       end
     end
 
+    // A known request is still valid, and a grant that is not a repeat is
+    // always taken. Both rest on the valid holding until its acceptance,
+    // which a stream may break while i_rst_n is low, and the front end runs
+    // on for two cycles after that with its handshakes closed at the ports.
+    a_known_still_valid :
+    assert property (@(posedge i_clk) disable iff (!rst_top_r || !i_rst_n || !port_open)
+        u_frontend.known_r[s] |-> i_req_valid[s]);
+
+    a_grant_taken :
+    assert property (@(posedge i_clk) disable iff (!rst_top_r || !i_rst_n || !port_open)
+        o_req_ready[s] && !u_frontend.repeat_r |-> i_req_valid[s]);
+
     // A response leaves only for an accepted request, oldest first
     a_response_after_accept :
     assert property (@(posedge i_clk) disable iff (!rst_top_r)
