@@ -63,6 +63,7 @@ class RegisterPort:
         dut = self.dut
         env = self.env
         async with env.apb.lock:
+            await env.wait_apb()
             if at is not None:
                 while env.cycle < at - 2:
                     await RisingEdge(dut.i_clk)

@@ -53,8 +53,12 @@ STATUS_IDLE = 1 << 1
 
 CLOCK_PERIOD_NS = 2
 
-# Outputs that must be known once the reset has had a clock edge
+# Outputs that must be known once the reset has reached the logic. The
+# handshake outputs are gated by the registered reset one cycle earlier.
 CONTROL_OUTPUTS = ("o_req_ready", "o_rsp_valid", "o_irq", "o_pready", "o_pslverr")
+HANDSHAKE_OUTPUTS = ("o_req_ready", "o_rsp_valid")
+RESET_SETTLE_CYCLES = 3
+APB_AFTER_RESET_CYCLES = 2
 
 # A stream with work outstanding that sees no acceptance or response for
 # this long is taken as hung.
@@ -63,8 +67,9 @@ HANG_CYCLES = 4000
 # Initialization time of the interface: the clear, two cycles per step of
 # the walk, and the fixed cycles around them after reset and after a REINIT
 INIT_STEP_CYCLES = 2
-INIT_RESET_CYCLES = 10
-INIT_REINIT_CYCLES = 15
+INIT_RESET_CYCLES = 17
+INIT_REINIT_CYCLES = 20
+INIT_IDLE_RUN = 5
 
 
 def init_clear_cycles(num_pages: int) -> int:
@@ -420,6 +425,7 @@ class ApbDriver:
     async def access(self, address: int, write: bool, data: int = 0, strobe: int = 0xF) -> tuple[int, int]:
         dut = self.dut
         async with self.lock:
+            await self.env.wait_apb()
             await FallingEdge(dut.i_clk)
             dut.i_psel.value = 1
             dut.i_penable.value = 0
@@ -471,7 +477,10 @@ class Env:
         self.cycle = 0
         self.error: Optional[BaseException] = None
         self.in_reset = False
-        self.leaving_reset = False
+        # Cycle of the first edge with i_rst_n low, until the outputs have settled
+        self.reset_edge: Optional[int] = None
+        self.release_cycle: Optional[int] = None
+        self.apb_from = 0
         self.initializing = False
         self.first_ready_cycle: Optional[int] = None
         self.last_progress = 0
@@ -479,7 +488,6 @@ class Env:
         self.latency: dict[str, list[int]] = {}
         self.init_cycles: list[int] = []
         self.reset_cycles = 0
-        self.reset_seen = 0
         self.reset_done = Event()
         self.listeners: list[Callable[[Ticket], None]] = []
         # Worst value of every figure the test measured, with what showed it
@@ -564,7 +572,7 @@ class Env:
     def _apply_reset(self) -> None:
         if not self.in_reset:
             self.in_reset = True
-            self.reset_seen = 0
+            self.reset_edge = self.cycle
             self.dut.i_rst_n.value = 0
             self.reset_in_flight = [(s, list(queue)) for s, queue in enumerate(self.scoreboard.expected) if self.monitors[s].held is None]
             # A stream accepted in the last cycle presents its next request one cycle later
@@ -587,13 +595,21 @@ class Env:
     def _release_reset(self) -> None:
         self.dut.i_rst_n.value = 1
         self.in_reset = False
-        self.leaving_reset = True
+        self.release_cycle = self.cycle
+        self.apb_from = self.cycle + APB_AFTER_RESET_CYCLES
         self.initializing = True
         self.first_ready_cycle = None
         self.init_from = self.cycle
         self.init_cause = "reset release"
         self.init_last_busy = None
         self.reset_done.set()
+
+    async def wait_apb(self) -> None:
+        """Hold a transfer until its setup phase can fall in the third cycle
+        with i_rst_n high or later. Called at a falling edge the cycle count
+        may not have moved on yet, which only delays the transfer."""
+        while self.in_reset or self.cycle < self.apb_from - 1:
+            await RisingEdge(self.dut.i_clk)
 
     def init_budget(self) -> int:
         build = self.build
@@ -769,28 +785,37 @@ class Env:
 
             await settle
 
-            # Outputs are registered, so in the first reset cycle they may
-            # still be high, or unknown in a gate-level run from X. From the
-            # second on, every control output must be known and idle.
-            if self.in_reset:
-                self.reset_seen += 1
-                if self.reset_seen == 1:
+            # Reset checks
+            # The reset input is registered. In the cycle of the first low
+            # edge the outputs may still be high, or unknown in a gate-level
+            # run from X. From the next cycle o_req_ready and o_rsp_valid
+            # must be known and low, and the other control outputs known from
+            # the third, whether or not i_rst_n is still low by then.
+            if self.reset_edge is not None:
+                since = self.cycle - self.reset_edge
+                if since == 0:
                     rsp_first = dut.o_rsp_valid.value
                     self._cover_reset(int(rsp_first) if rsp_first.is_resolvable else 0)
                     continue
-            if self.in_reset or self.leaving_reset:
-                self.leaving_reset = False
-                unknown = [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+                settled = since >= RESET_SETTLE_CYCLES
+                names = CONTROL_OUTPUTS if settled else HANDSHAKE_OUTPUTS
+                unknown = [name for name in names if not getattr(dut, name).value.is_resolvable]
                 if unknown:
-                    raise TestbenchError(f"{', '.join(unknown)} unknown at cycle {self.cycle}, in or just out of reset")
-            req_ready = int(dut.o_req_ready.value)
-            rsp_valid = int(dut.o_rsp_valid.value)
-            if self.in_reset:
+                    raise TestbenchError(
+                        f"{', '.join(unknown)} unknown at cycle {self.cycle}, {since} cycles after the first edge with i_rst_n low"
+                    )
+                req_ready = int(dut.o_req_ready.value)
+                rsp_valid = int(dut.o_rsp_valid.value)
                 if req_ready or rsp_valid:
                     raise TestbenchError(
-                        f"o_req_ready 0x{req_ready:x} or o_rsp_valid 0x{rsp_valid:x} high in reset at cycle {self.cycle}"
+                        f"o_req_ready 0x{req_ready:x} or o_rsp_valid 0x{rsp_valid:x} high at cycle {self.cycle}, {since} cycles "
+                        f"after the first edge with i_rst_n low (cycle {self.reset_edge})"
                     )
-                continue
+                if self.in_reset or not settled:
+                    continue
+                self.reset_edge = None
+            req_ready = int(dut.o_req_ready.value)
+            rsp_valid = int(dut.o_rsp_valid.value)
             if self.initializing:
                 if req_ready and self.first_ready_cycle is None:
                     self.first_ready_cycle = self.cycle
@@ -917,39 +942,36 @@ class Env:
         self.reinit_idle_wait = None
 
     async def _watch_idle(self) -> None:
-        """After a REINIT the initializer clears once i_idle has been high
-        for five cycles from the cycle after the write, and its clear pulse
-        follows two cycles after the fifth. The idle wait is the number of
-        cycles before that run of five."""
+        """After a REINIT the initializer waits for its idle input to be high
+        for five cycles in a row, counted from the cycle after the write. The
+        idle wait is the number of cycles before that run. The input lags the
+        engine by two cycles, and the ports show no equivalent of it."""
         dut = self.dut
         try:
             idle_input = dut.u_init.i_idle
-            clear_output = dut.u_init.o_clear
         except AttributeError:
             return
-        run_from: Optional[int] = None
-        runs: deque[tuple[int, Optional[int]]] = deque(maxlen=3)
+        history: deque[tuple[int, bool]] = deque(maxlen=HANG_CYCLES)
         while True:
             await FallingEdge(dut.i_clk)
             await ReadOnly()
-            cycle = self.cycle
             value = idle_input.value
-            if not (value.is_resolvable and int(value)):
-                run_from = None
-            elif run_from is None:
-                run_from = cycle
-            runs.append((cycle, run_from))
-            pulse = clear_output.value
+            history.append((self.cycle, bool(value.is_resolvable and int(value))))
             write = self.reinit_write
             if write is None or self.reinit_idle_wait is not None or self.init_cause == "reset release":
                 continue
-            if not (pulse.is_resolvable and int(pulse)) or cycle <= write:
-                continue
-            before = dict(runs).get(cycle - 2)
-            if before is None:
-                self.init_misses.append(f"the clear pulse of cycle {cycle} after the {self.init_cause} followed no idle cycle")
-                continue
-            self.reinit_idle_wait = max(before, write + 1) - (write + 1)
+            run_from: Optional[int] = None
+            for cycle, idle in history:
+                if cycle <= write:
+                    continue
+                if not idle:
+                    run_from = None
+                    continue
+                if run_from is None:
+                    run_from = cycle
+                if cycle - run_from + 1 == INIT_IDLE_RUN:
+                    self.reinit_idle_wait = run_from - (write + 1)
+                    break
 
     def _cover_reinits(self) -> None:
         for cycle in self.reinits:

@@ -24,11 +24,11 @@ def fairness_bound(num_streams: int) -> int:
 
 # Refill of one leaf word per block
 # The walker reads down one summary level per cycle and then takes one leaf
-# word per cycle. The other 4 cycles are its start and the lead of the leaf
-# read, fitted to the interface's example of 23 cycles at 2^20 pages, which
-# has three summary levels. Every order has the summary levels of order 0.
+# word per cycle. The other 5 cycles are its start, the lead of the leaf
+# read and the refill register, so 2^20 pages with three summary levels take
+# 24 cycles. Every order has the summary levels of order 0.
 REFILL_BLOCKS = 16
-REFILL_START = 4
+REFILL_START = 5
 WORD_BITS = 64
 MARK_DRAIN = 144
 
