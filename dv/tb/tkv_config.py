@@ -103,7 +103,8 @@ BUILDS = {
         random_init=True,
         verilator_flags=("--x-initial", "unique", "--x-assign", "unique"),
         tests="test_registers|test_alloc_every_order|test_free_errors|test_free_meets_alloc_of_buddy"
-        "|test_random_mixed|test_reset_under_traffic|test_reg_reset_values",
+        "|test_random_mixed|test_reset_under_traffic|test_reg_reset_values"
+        "|test_reset_on_acceptance|test_reset_on_decode_error|test_reset_lengths_init_time",
     ),
     # Fewest orders with the most streams, so merges chain through short maps
     "chain": Build(
@@ -118,7 +119,8 @@ BUILDS = {
         "|test_response_slots|test_reset_at_every_age|test_free_behind_waiting_batch|test_alloc_among_free_flood"
         "|test_batch_refused_behind_higher_batch"
         "|test_port_reinit_time|test_port_turn_among_free_flood|test_port_hold_stops_probing_frees|test_port_lone_repeat"
-        "|test_port_rules_exercised|test_port_reinit_behind_requests",
+        "|test_port_rules_exercised|test_port_reinit_behind_requests"
+        "|test_longest_free_chain|test_reset_on_decode_error|test_status_idle_after_acceptance|test_free_behind_refill_wait",
     ),
     # Reserved ranges at the edges: empty, on a block boundary, overlapping,
     # one page, the last page, past the pool, and a sum past 2^32
