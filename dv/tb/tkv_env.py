@@ -819,7 +819,11 @@ class Env:
             if self.initializing:
                 if req_ready and self.first_ready_cycle is None:
                     self.first_ready_cycle = self.cycle
-                if rsp_valid:
+                # The STATUS poll runs behind the ports, and a decode error
+                # accepted in the first ready cycle is answered before the
+                # poll sees INIT_BUSY low. Only a response before any ready
+                # is a fault.
+                if rsp_valid and self.first_ready_cycle is None:
                     raise TestbenchError(f"o_rsp_valid 0x{rsp_valid:x} high during initialization at cycle {self.cycle}")
 
             # Registered ready

@@ -1096,6 +1096,7 @@ async def test_free_behind_refill_wait(dut):
     base = usable_region(env, 64)
     worst = (0, "")
     longest_wait = 0
+    missed: list[str] = []
     variants = (
         (Request(Op.BATCH, order=0, count=BATCH_MAX), base),
         (Request(Op.ALLOC, order=0), base),
@@ -1122,7 +1123,8 @@ async def test_free_behind_refill_wait(dut):
             name = f"{extra} blocks above the queue, {timeline(tickets)}"
             dut._log.info("F0 latency %d, A latency %d, F1 latency %d: %s", first.latency, taken.latency, second.latency, name)
             if taken.accept_cycle != first.accept_cycle + 1:
-                env.fail(f"A was not taken on the repeat grant after F0: {name}")
+                missed.append(f"A was not taken on the repeat grant after F0, though the queue of order 0 could still give a full batch: {name}")
+                dut._log.error("%s", missed[-1])
             env.measure("free latency", second.latency, bound, f"F1 behind A: {name}")
             if second.latency > worst[0]:
                 worst = (second.latency, name)
@@ -1130,3 +1132,5 @@ async def test_free_behind_refill_wait(dut):
     dut._log.info("longest F1 latency %d of %d, longest A latency %d: %s", worst[0], bound, longest_wait, worst[1])
     await env.free_all()
     await env.finish()
+    if missed:
+        env.fail(f"{len(missed)} of {2 * len(variants)} variants gave no repeat grant, first: {missed[0]}")
