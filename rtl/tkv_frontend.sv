@@ -926,6 +926,7 @@ module tkv_frontend
                      passed_since_stall_r[s] <= PASS_W'(NUM_STREAMS - 1));
   end
 
+  // Idle register against the queue and the slot rings
   logic [NUM_STREAMS-1:0] check_pending;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_pending
