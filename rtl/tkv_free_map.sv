@@ -196,6 +196,8 @@ module tkv_free_map
   logic                  pending_insert;
   logic                  pending_empty;
   logic                  pending_high;
+  logic                  pending_high_soon;
+  logic    [        1:0] soon_adds;
 
   logic                  quiet;
   // Nothing reaches the RAMs in reset, because the stage registers still hold
@@ -288,29 +290,22 @@ module tkv_free_map
   // Early reads
   // The map reads the probe word of every free that reaches it, and a probe
   // in X1 follows its early read two cycles later.
-  logic         ahead_read;
-  waddr_t       ahead_word;
-  logic   [1:0] ahead_read_r;
+  logic   ahead_read;
+  waddr_t ahead_word;
 
   assign ahead_read = !TOP_ORDER && quiet && i_ahead.valid && (i_ahead.order <= order_t'(ORDER));
   assign ahead_word = word_of(block_t'(i_ahead.page >> ORDER));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_read_r <= '0;
-    end else begin
-      ahead_read_r <= {ahead_read_r[0], ahead_read};
-    end
-  end
 
   // Leaf read port
   // The port is given out two cycles before the nominal cycle, to the early
   // read first, then a take, then a read-modify-write. A take or
   // read-modify-write needs no probe in its nominal cycle or two cycles
-  // before, which the early reads of this cycle and two cycles ago tell. The
-  // rest of its rules is checked again in the nominal cycle, because updates
-  // and pending entries may arrive in between. A read-modify-write below the
-  // top order also waits for a nominal cycle without an update.
+  // before, which the early read and the probe of this cycle tell. We use the
+  // probe itself rather than the early read two cycles ago, so a read whose
+  // free never fires blocks only its own port cycle. The rest of the rules is
+  // checked again in the nominal cycle, because updates and pending entries
+  // may arrive in between. A read-modify-write below the top order also waits
+  // for a nominal cycle without an update.
   logic   propose_ok;
   logic   rmw_confirm_ok;
   logic   take_start;
@@ -322,7 +317,7 @@ module tkv_free_map
   logic   walk_take_ok;
   logic   walk_drop;
 
-  assign propose_ok = quiet && !leaf_busy && !ahead_read && !ahead_read_r[1];
+  assign propose_ok = quiet && !leaf_busy && !ahead_read && !i_probe_valid;
   assign rmw_confirm_ok = quiet && !i_probe_valid && !cache_valid_r && !leaf_busy
       && (TOP_ORDER || !i_upd.valid);
 
@@ -447,7 +442,9 @@ module tkv_free_map
       .o_probe_remove  (pending_probe_remove),
       .o_insert_pending(pending_insert),
       .o_empty         (pending_empty),
-      .o_high          (pending_high)
+      .o_high          (pending_high),
+      .i_soon_adds     (soon_adds),
+      .o_high_soon     (pending_high_soon)
   );
 
   always_comb begin
@@ -696,8 +693,21 @@ module tkv_free_map
     busy_nxt = clearing_nxt || pending_high;
   end
 
+  // Busy two cycles ahead
+  // Below the top order every update follows a probe of its word two cycles
+  // earlier, so the probes of this cycle and the one before bound the
+  // operations that can still enter the pending buffer before the cycle after
+  // next. The top order is never probed and counts both.
+  logic busy_soon_r;
+  logic busy_soon_nxt;
+
+  always_comb begin
+    soon_adds = TOP_ORDER ? 2'd2 : 2'(probe_valid_r) + 2'(i_probe_valid);
+    busy_soon_nxt = clearing_nxt || pending_high_soon;
+  end
+
   assign o_busy = busy_r || leaf_busy || levels_busy;
-  assign o_busy_soon = 1'b1;
+  assign o_busy_soon = busy_soon_r;
   assign o_refill = q_app_valid;
   assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
       && !direct_valid_r && (take_flight_r == '0) && !loading_r
@@ -711,6 +721,7 @@ module tkv_free_map
     if (!i_rst_n) begin
       clearing_r <= 1'b0;
       busy_r <= 1'b0;
+      busy_soon_r <= 1'b1;
       rest_r <= '0;
       loading_r <= 1'b0;
       stage_r <= S_EMPTY;
@@ -720,6 +731,7 @@ module tkv_free_map
     end else begin
       clearing_r <= clearing_nxt;
       busy_r <= busy_nxt;
+      busy_soon_r <= busy_soon_nxt;
       rest_r <= rest_nxt;
       loading_r <= take_confirm;
       stage_r <= stage_nxt;
@@ -818,6 +830,62 @@ module tkv_free_map
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_probe_valid)
     else $error("probe of the top order, which reads no early word");
   end
+
+  // Busy two cycles ahead
+  // The promise holds for every cycle whose next two cycles bring no clear and,
+  // below the top order, no update without a probe of the map two cycles
+  // before it. The initializer's inserts break that rule, but they never fill
+  // the pending buffer past two entries.
+  logic [1:0] probe_hist_r;
+  logic [1:0] soon_hist_r;
+  logic [1:0] kept_hist_r;
+  logic       busy_last_r;
+  logic [1:0] settled_r;
+  logic       rules_kept;
+
+  assign rules_kept = !i_clear && (TOP_ORDER || !i_upd.valid || probe_hist_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else if (settled_r != '1) begin
+      settled_r <= settled_r + 1'b1;
+    end
+    probe_hist_r <= {probe_hist_r[0], i_probe_valid};
+    soon_hist_r  <= {soon_hist_r[0], o_busy_soon};
+    kept_hist_r  <= {kept_hist_r[0], rules_kept};
+    busy_last_r  <= o_busy;
+  end
+
+  a_busy_soon_promise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((settled_r == '1) && !soon_hist_r[1] && (kept_hist_r == '1)) |-> (!busy_last_r && !o_busy))
+  else $error("busy-soon low, but o_busy rose in one of the next two cycles");
+
+  // Below the top order the chain build's free bound needs the flag exact in a
+  // drain with no probes
+  if (!TOP_ORDER) begin : g_busy_soon_exact
+    logic       probe_third_r;
+    logic [2:0] ahead_hist_r;
+    logic       clearing_last_r;
+
+    always_ff @(posedge i_clk) begin
+      probe_third_r <= probe_hist_r[1];
+      ahead_hist_r <= {ahead_hist_r[1:0], i_ahead.valid && (i_ahead.order <= order_t'(ORDER))};
+      clearing_last_r <= clearing_r;
+    end
+
+    a_busy_soon_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((settled_r == '1) && !probe_hist_r[1] && !probe_third_r && !ahead_hist_r[2]
+            && kept_hist_r[0] && !clearing_last_r) |-> (soon_hist_r[0] == o_busy))
+    else $error("busy-soon differs from the next o_busy in a drain without probes");
+  end
+
+  a_ram_busy_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (leaf_busy || levels_busy) |-> clearing_r)
+  else $error("leaf or summary RAM busy outside a clear");
 
   a_one_leaf_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -39,7 +39,9 @@ module tkv_free_pending
     output logic o_probe_remove,
     output logic o_insert_pending,
     output logic o_empty,
-    output logic o_high
+    output logic o_high,
+    input logic [1:0] i_soon_adds,
+    output logic o_high_soon
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -177,6 +179,18 @@ module tkv_free_pending
     end
     o_high  = (count_nxt > pb_count_t'(DEPTH - HEADROOM));
     o_empty = (valid_r == '0) && !exec_valid_r;
+  end
+
+  // Fill level after the next cycle
+  // The caller counts the operations that may still arrive, and the entry
+  // proposed in the cycle before starts in the next one unless a clear stops
+  // it, because its proposal already saw the port free of probes.
+  logic start_next;
+
+  always_comb begin
+    start_next = |(flight_r[0] & ~cancel_hit);
+    o_high_soon = (count_nxt + pb_count_t'(i_soon_adds))
+        > (pb_count_t'(DEPTH - HEADROOM) + pb_count_t'(start_next));
   end
 
   always_ff @(posedge i_clk) begin

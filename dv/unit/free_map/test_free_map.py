@@ -93,6 +93,13 @@ class MapHarness:
         self.probe_hits = 0
         self.history = deque(maxlen=12)
         self.recent = deque(maxlen=4)
+        # Per cycle: o_busy_soon and o_busy, and whether the ops of the cycle kept
+        # the rules that the busy-soon promise assumes
+        self.soon_at = {}
+        self.busy_at = {}
+        self.kept_at = {}
+        self.probe_at = {}
+        self.promises = 0
 
     def sig(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -125,8 +132,28 @@ class MapHarness:
         mask = (1 << BLOCK_W) - 1
         self.queue = [(raw >> (BLOCK_W * i)) & mask for i in range(self.count)]
         self.busy = bool(int(self.sig("busy").value))
+        self.soon = bool(int(self.sig("busy_soon").value))
         self.idle = bool(int(self.sig("idle").value))
         self.busy_hist.append(self.busy)
+
+    def check_busy_soon(self, kept):
+        """o_busy_soon low in t promises o_busy low in t+1 and t+2, given no clear
+        and, below the top order, no update without a probe two cycles before it,
+        in t and t+1. Called with the outputs of the cycle after the ops."""
+        now = self.cycle
+        self.kept_at[now - 1] = kept
+        self.soon_at[now] = self.soon
+        self.busy_at[now] = self.busy
+        t = now - 2
+        if t in self.soon_at and not self.soon_at[t] and self.kept_at.get(t) and self.kept_at.get(t + 1):
+            self.promises += 1
+            assert not self.busy_at[t + 1] and not self.busy_at[t + 2], (
+                f"{self.prefix} cycle {t}: o_busy_soon low but o_busy high in the next two "
+                f"cycles, last ops {list(self.history)}"
+            )
+        for table in (self.soon_at, self.busy_at, self.kept_at, self.probe_at):
+            for old in [c for c in table if c < now - 4]:
+                del table[old]
 
     def check_queue(self):
         assert self.count <= QUEUE_DEPTH, f"{self.prefix}: queue count {self.count}"
@@ -168,6 +195,10 @@ class MapHarness:
         if ahead is not None:
             self.drive_ahead(ahead, lower)
 
+        op_cycle = self.cycle
+        self.probe_at[op_cycle] = probe is not None
+        kept = not clear and (not self.probed or upd is None or self.probe_at.get(op_cycle - 2, False))
+
         await RisingEdge(self.dut.i_clk)
         self.cycle += 1
 
@@ -193,6 +224,7 @@ class MapHarness:
         self.drive_idle()
         self.read_outputs()
         self.check_queue()
+        self.check_busy_soon(kept)
         if expect_free is not None:
             self.probes += 1
             got = bool(int(self.sig("probe_free").value))
@@ -1017,4 +1049,74 @@ async def test_walker_under_probes(dut):
         8 * periods,
     )
     assert gained >= periods - 1, f"only {gained} blocks in {periods} periods with room for a take"
+    await drain_all(h)
+
+
+@cocotb.test()
+async def test_busy_soon_drain(dut):
+    """After an eviction run raises o_busy, the frees stop. With no probes in the
+    drain, o_busy_soon must fall exactly one cycle before o_busy does, and it must
+    never be low while o_busy is still to rise."""
+    h = await start(dut, "p16k_o0", 60)
+    exact = 0
+    for run in range(4):
+        await restart(h)
+        await h.load(list(range(1000, 1032, 2)) + [5000])
+        await h.settle()
+        stream = FreeStream(h)
+        block = 998
+        while not h.busy:
+            await stream.step(block=block if h.may_issue else None)
+            block -= 2
+        # A few more evictions that fired before the flag rose, as in the engine
+        for _ in range(run):
+            await stream.step()
+        await stream.finish()
+        soon_fell = None
+        busy_fell = None
+        for _ in range(40):
+            if soon_fell is None and not h.soon:
+                soon_fell = h.cycle
+            if busy_fell is None and not h.busy:
+                busy_fell = h.cycle
+                break
+            await h.tick()
+        assert busy_fell is not None, "o_busy did not fall in the drain"
+        assert soon_fell is not None and busy_fell == soon_fell + 1, (
+            f"run {run}: o_busy_soon fell in {soon_fell} and o_busy in {busy_fell}"
+        )
+        exact += 1
+        await drain_all(h)
+    dut._log.info("busy-soon drain: %d drains, %d promises checked", exact, h.promises)
+
+
+@cocotb.test()
+async def test_unfollowed_reads_leave_proposals(dut):
+    """Early reads that no probe follows take only their own port cycle. With a
+    read in every third cycle, pending writes are proposed in the other two and
+    start two cycles later, where the old rule left one cycle in three."""
+    h = await start(dut, "p16k_o0", 61)
+    pending = h.dut.u_p16k_o0.u_pending
+    await h.load(list(range(0, 32, 2)) + [9000])
+    await h.settle()
+    assert h.count == QUEUE_DEPTH
+    # Bitmap inserts that no probe read wait in the pending buffer, and reads in
+    # every cycle let the proposals already in flight finish
+    for block in (3001, 3077, 3150, 3222, 4001, 4100, 4200, 4300):
+        await h.tick(upd=(UPD_INSERT, block), fired=True)
+    for _ in range(4):
+        await h.tick(ahead=7000)
+    waiting = bin(int(pending.valid_r.value)).count("1")
+    assert waiting >= 4, f"only {waiting} pending writes left for the pattern"
+    starts = []
+    for t in range(40):
+        await h.tick(ahead=7000 if t % 3 == 0 else None)
+        # The write register shows a start of cycle t in cycle t+1
+        if int(pending.exec_valid_r.value):
+            starts.append(t)
+        if len(starts) == waiting:
+            break
+    expected = [p + 2 for p in range(40) if p % 3 != 0][:waiting]
+    dut._log.info("unfollowed reads: %d pending writes started at %s, expected %s", waiting, starts, expected)
+    assert starts == expected, f"pending writes started at {starts}, expected {expected}"
     await drain_all(h)
