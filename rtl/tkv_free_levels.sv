@@ -115,9 +115,9 @@ module tkv_free_levels
       assign walk_here[l] = i_walk_rd_en && (i_walk_level == LEVEL_W'(l + 1)) && !rd_valid_r[l];
 
       always_comb begin
-        rd_en   = (rd_valid_r[l] || walk_here[l]) && !i_clear && i_rst_n;
+        rd_en   = (rd_valid_r[l] || walk_here[l]) && !i_clear;
         rd_addr = rd_valid_r[l] ? RAM_AW'(rd_child_r[l] >> TKV_WORD_BITS_W) : RAM_AW'(i_walk_addr);
-        wr_en   = wr_valid_r[l] && !i_clear && i_rst_n;
+        wr_en   = wr_valid_r[l] && !i_clear;
         wr_addr = RAM_AW'(write_word);
       end
 

@@ -200,9 +200,7 @@ module tkv_free_map
   logic    [        1:0] soon_adds;
 
   logic                  quiet;
-  // Nothing reaches the RAMs in reset, because the stage registers still hold
-  // their initial values in the first reset cycle.
-  assign quiet = !i_clear && !clearing_r && i_rst_n;
+  assign quiet = !i_clear && !clearing_r;
 
   // Incoming blocks at the width of the order
   // Their upper bits are zero, and we drop them here so that every register
@@ -706,12 +704,19 @@ module tkv_free_map
     busy_soon_nxt = clearing_nxt || pending_high_soon;
   end
 
-  assign o_busy = busy_r || leaf_busy || levels_busy;
-  assign o_busy_soon = busy_soon_r;
-  assign o_refill = q_app_valid;
-  assign o_idle = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
+  // The leaf and summary RAMs are busy only while clearing_r is set, so busy_r
+  // covers them. The idle flag lags the map by one cycle.
+  logic idle_r;
+  logic idle_now;
+
+  assign idle_now = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
       && !direct_valid_r && (take_flight_r == '0) && !loading_r
       && !levels_pending && (!queue_room || (rest_r == '0));
+
+  assign o_busy = busy_r;
+  assign o_busy_soon = busy_soon_r;
+  assign o_refill = q_app_valid;
+  assign o_idle = idle_r;
 
   assign o_queue_block = queue_block;
   assign o_queue_count = queue_count;
@@ -722,6 +727,7 @@ module tkv_free_map
       clearing_r <= 1'b0;
       busy_r <= 1'b0;
       busy_soon_r <= 1'b1;
+      idle_r <= 1'b0;
       rest_r <= '0;
       loading_r <= 1'b0;
       stage_r <= S_EMPTY;
@@ -732,6 +738,7 @@ module tkv_free_map
       clearing_r <= clearing_nxt;
       busy_r <= busy_nxt;
       busy_soon_r <= busy_soon_nxt;
+      idle_r <= idle_now;
       rest_r <= rest_nxt;
       loading_r <= take_confirm;
       stage_r <= stage_nxt;

@@ -240,7 +240,11 @@ class MapHarness:
             await self.tick()
 
     async def settle(self, limit=SETTLE_LIMIT):
-        """Idle until o_idle rises, then check that the queue is full or holds everything."""
+        """Idle until o_idle rises, then check that the queue is full or holds everything.
+
+        o_idle shows the map of the cycle before, so the first cycle without
+        ops comes before the first look at it."""
+        await self.tick()
         for waited in range(limit):
             if self.idle:
                 assert self.count == min(len(self.model), QUEUE_DEPTH), (
