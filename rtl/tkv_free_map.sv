@@ -5,8 +5,9 @@
 // same free probed two cycles earlier is written straight from that read, and
 // any other bit operation waits in tkv_free_pending for a read-modify-write
 // slot. The refill walker follows the summaries upward in address order, takes
-// one whole leaf word into its staging register and hands its blocks to the
-// queue one per cycle. The leaf RAM reads two cycles ahead: a probe's word is
+// one whole leaf word into its staging register, and the staging hands its
+// blocks one per cycle through the refill register to the back of the queue.
+// The leaf RAM reads two cycles ahead: a probe's word is
 // read from the early read of its free, and takes and read-modify-writes are
 // proposed on the leaf port two cycles before their nominal cycle, where the
 // map confirms or drops them.
@@ -183,6 +184,8 @@ module tkv_free_map
   logic                  queue_within;
   logic                  q_app_valid;
   narrow_t               q_app_block;
+  logic                  refill_valid_r;
+  narrow_t               refill_block_r;
   logic                  evict_valid;
   block_t                evict_block;
 
@@ -212,18 +215,25 @@ module tkv_free_map
   assign tail_block  = narrow_t'(i_tail_block);
 
   // Update of this cycle
-  // A pop never meets an update on one map, so the queue has room for an
-  // insert exactly when it is not full.
-  logic   upd_insert;
-  logic   upd_remove;
-  block_t op_block;
-  logic   queue_room;
+  // The update works on the queue's view, the queue with the refill register
+  // appended. A pop never meets an update on one map, so the view has room
+  // for an insert exactly when it is not full.
+  logic    upd_insert;
+  logic    upd_remove;
+  block_t  op_block;
+  logic    queue_room;
+  qcount_t view_count;
+  logic    view_room;
+  logic    refill_only;
 
   always_comb begin
-    upd_insert = i_upd.valid && (i_upd.kind == UPD_INSERT);
-    upd_remove = i_upd.valid && (i_upd.kind == UPD_REMOVE);
-    op_block   = block_t'(narrow_t'(i_upd.block));
-    queue_room = (queue_count < qcount_t'(QDEPTH));
+    upd_insert  = i_upd.valid && (i_upd.kind == UPD_INSERT);
+    upd_remove  = i_upd.valid && (i_upd.kind == UPD_REMOVE);
+    op_block    = block_t'(narrow_t'(i_upd.block));
+    queue_room  = (queue_count < qcount_t'(QDEPTH));
+    view_count  = queue_count + qcount_t'(refill_valid_r);
+    view_room   = (view_count < qcount_t'(QDEPTH));
+    refill_only = (rest_r == rest_t'(refill_valid_r));
   end
 
   // A take read while the previous word loads is speculative. Its load only
@@ -246,9 +256,9 @@ module tkv_free_map
   end
 
   // Placement
-  // Every block outside the queue is above its last entry, so an update block
-  // at or below some queue entry is queued when free and belongs there when
-  // inserted.
+  // Every block outside the view is above its last entry, so an update block
+  // at or below some entry of the view is queued when free and belongs there
+  // when inserted.
   logic ins_queue;
   logic ins_stage;
   logic ins_map;
@@ -259,8 +269,8 @@ module tkv_free_map
   logic ev_map;
 
   always_comb begin
-    ins_queue = upd_insert && (queue_within || (queue_room && (rest_r == '0))
-        || (stage_ordered && (word_of(op_block) < stage_word) && queue_room));
+    ins_queue = upd_insert && (queue_within || (view_room && refill_only)
+        || (stage_ordered && (word_of(op_block) < stage_word) && view_room));
     ins_stage = upd_insert && !ins_queue && stage_open && (word_of(op_block) == stage_word);
     ins_map = upd_insert && !ins_queue && !ins_stage;
 
@@ -466,11 +476,11 @@ module tkv_free_map
   logic         take_fail;
 
   always_comb begin
-    walk_start_ok = (stage_r == S_EMPTY) && !loading_r && queue_room && (rest_r != '0)
+    walk_start_ok = (stage_r == S_EMPTY) && !loading_r && view_room && !refill_only
         && !pending_insert && !(direct_valid_r && (direct_kind_r == UPD_INSERT))
         && !levels_set_pending;
     walk_take_ok = propose_ok && (stage_r == S_EMPTY) && pending_empty;
-    walk_drop = !queue_room || (stage_r == S_BACK) || (rest_r == '0) || (loading_r && !load_commit);
+    walk_drop = !view_room || (stage_r == S_BACK) || refill_only || (loading_r && !load_commit);
   end
 
   always_comb begin
@@ -547,14 +557,22 @@ module tkv_free_map
       .o_idle        (walk_idle)
   );
 
-  // Staging and queue refill
+  // Staging and refill register
+  // The lowest staged block goes into the refill register and is appended to
+  // the back of the queue in the next cycle, so the leaf search ends in a
+  // flop. Nothing can hold the register, so it is loaded only when the queue
+  // keeps room for it after this cycle's changes.
   logic    drain;
   word_t   stage_base;
   block_t  stage_op_block;
   word_t   stage_op_mask;
   word_t   stage_bits_op;
-  narrow_t  drain_block;
+  narrow_t drain_block;
   qcount_t queue_after;
+  logic    room_after;
+
+  assign q_app_valid = refill_valid_r && quiet;
+  assign q_app_block = refill_block_r;
 
   always_comb begin
     stage_base = load_commit ? leaf_rd_data : stage_bits_r;
@@ -568,14 +586,17 @@ module tkv_free_map
       stage_bits_op = stage_bits_op & ~stage_op_mask;
     end
 
-    // A loaded word hands its first block to the queue in the load cycle
-    drain = (load_commit || (stage_r == S_DRAIN)) && (stage_base != '0) && !ins_stage
-        && !rem_stage && !ev_stage && !ins_queue && !rem_queue && queue_room && !i_tail_valid
-        && quiet;
-    drain_block = narrow_t'(block_at(stage_word, first_set(stage_base)));
+    // Room in the view after an insert, a remove or a pop of this cycle. An
+    // insert into a full view evicts, so it leaves the count as it is.
+    room_after = (view_count < qcount_t'(QDEPTH - 1))
+        || ((view_count == qcount_t'(QDEPTH - 1)) && !ins_queue)
+        || rem_queue || (!i_upd.valid && (i_pop_n != '0));
 
-    q_app_valid = drain;
-    q_app_block = drain_block;
+    // A loaded word hands its first block to the refill register in the load
+    // cycle
+    drain = (load_commit || (stage_r == S_DRAIN)) && (stage_base != '0) && !ins_stage
+        && !rem_stage && !ev_stage && room_after && !i_tail_valid && quiet;
+    drain_block = narrow_t'(block_at(stage_word, first_set(stage_base)));
 
     stage_bits_nxt = drain ? (stage_base & (stage_base - 1'b1)) : stage_bits_op;
     stage_word_nxt = stage_word;
@@ -637,13 +658,14 @@ module tkv_free_map
   );
 
   // Blocks outside the queue
-  // One block can enter and up to two can leave in a cycle (a remove from the
-  // bitmap next to a drain), so the change is a small signed step added once.
+  // The refill register counts here until its append. One block can enter and
+  // up to two can leave in a cycle (a remove from the bitmap next to an
+  // append), so the change is a small signed step added once.
   logic [2:0] rest_step;
 
   always_comb begin
     rest_step = 3'(ins_stage || ins_map || ev_stage || ev_map) - 3'(rem_stage || rem_map)
-        - 3'(drain);
+        - 3'(q_app_valid);
     rest_nxt = i_clear ? '0 : rest_r + {{(TKV_FREE_W - 3) {rest_step[2]}}, rest_step};
   end
 
@@ -652,6 +674,7 @@ module tkv_free_map
   // in that cycle only moves a block between the places checked here, so the
   // registers at the probe and the word read in the same cycle cover it.
   logic probe_queue;
+  logic probe_refill;
   logic probe_stage;
   logic probe_take;
   logic probe_insert;
@@ -664,6 +687,7 @@ module tkv_free_map
         probe_queue = 1'b1;
       end
     end
+    probe_refill = refill_valid_r && (block_t'(refill_block_r) == probe_block);
     probe_stage = (stage_r != S_EMPTY) && (stage_word_r == word_of(probe_block)) &&
         stage_bits_r[bit_of(probe_block)];
     probe_take = load_commit && (take_word_r == word_of(probe_block)) &&
@@ -711,11 +735,11 @@ module tkv_free_map
 
   assign idle_now = quiet && leaf_empty && walk_idle && (stage_r == S_EMPTY) && pending_empty
       && !direct_valid_r && (take_flight_r == '0) && !loading_r
-      && !levels_pending && (!queue_room || (rest_r == '0));
+      && !levels_pending && !refill_valid_r && (!queue_room || (rest_r == '0));
 
   assign o_busy = busy_r;
   assign o_busy_soon = busy_soon_r;
-  assign o_refill = q_app_valid;
+  assign o_refill = refill_valid_r;
   assign o_idle = idle_r;
 
   assign o_queue_block = queue_block;
@@ -732,6 +756,7 @@ module tkv_free_map
       loading_r <= 1'b0;
       stage_r <= S_EMPTY;
       direct_valid_r <= 1'b0;
+      refill_valid_r <= 1'b0;
       probe_valid_r <= 1'b0;
       cache_valid_r <= 1'b0;
     end else begin
@@ -743,6 +768,7 @@ module tkv_free_map
       loading_r <= take_confirm;
       stage_r <= stage_nxt;
       direct_valid_r <= direct_valid_nxt && quiet;
+      refill_valid_r <= drain;
       probe_valid_r <= i_probe_valid && quiet;
       cache_valid_r <= probe_valid_r && quiet;
     end
@@ -755,9 +781,10 @@ module tkv_free_map
     direct_kind_r <= map_kind;
     direct_block_r <= map_block;
     direct_data_r <= direct_data_nxt;
+    refill_block_r <= drain_block;
     probe_word_r <= word_of(probe_block);
     probe_bit_r <= bit_of(probe_block);
-    probe_hit_r <= probe_queue || probe_stage || probe_insert;
+    probe_hit_r <= probe_queue || probe_refill || probe_stage || probe_insert;
     probe_take_r <= probe_take;
     probe_removed_r <= probe_remove;
     probe_upd_r <= i_upd.valid && (op_block == probe_block);
@@ -916,7 +943,7 @@ module tkv_free_map
   logic place_hit_r;
 
   always_ff @(posedge i_clk) begin
-    place_hit_r <= probe_queue || (probe_stage && !write_back) || probe_take;
+    place_hit_r <= probe_queue || probe_refill || (probe_stage && !write_back) || probe_take;
   end
 
   logic shadow_valid_r;
@@ -1023,6 +1050,15 @@ module tkv_free_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid_r |-> queue_all_free)
   else $error("queue entry that is not free");
 
+  a_refill_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_valid_r && (stage_r != S_EMPTY) && (stage_word_r == word_of(
+      block_t'(refill_block_r)
+  ))) |-> !stage_bits_r[bit_of(
+      block_t'(refill_block_r)
+  )])
+  else $error("refill block %0d is also staged", refill_block_r);
+
   a_queue_not_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_not_staged)
   else $error("block both queued and staged");
@@ -1064,8 +1100,64 @@ module tkv_free_map
 
   a_rest_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rest_r == '0) |-> ((stage_bits_r == '0) || (stage_r == S_EMPTY)))
-  else $error("staged blocks with an empty rest count");
+      (rest_r == '0) |-> (((stage_bits_r == '0) || (stage_r == S_EMPTY)) && !refill_valid_r))
+  else $error("staged or refill blocks with an empty rest count");
+
+  // Refill register
+  // The register sits between the queue and everything else outside it, and
+  // it never waits, so its block is appended or removed in the next cycle.
+  logic refill_below_pending;
+
+  always_comb begin
+    refill_below_pending = 1'b1;
+    for (int i = 0; i < PB_DEPTH; i++) begin
+      if (u_pending.valid_r[i] && (u_pending.kind_r[i] == UPD_INSERT)
+          && !(refill_block_r < u_pending.block_r[i])) begin
+        refill_below_pending = 1'b0;
+      end
+    end
+    if (exec_valid && (exec_kind == UPD_INSERT) && !(block_t'(refill_block_r) < exec_block)) begin
+      refill_below_pending = 1'b0;
+    end
+    if (direct_valid_r && (direct_kind_r == UPD_INSERT)
+        && !(block_t'(refill_block_r) < direct_block_r)) begin
+      refill_below_pending = 1'b0;
+    end
+  end
+
+  a_refill_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (shadow_valid_r && refill_valid_r) |-> shadow_r[index_of(
+      block_t'(refill_block_r)
+  )])
+  else $error("refill block %0d is not free", refill_block_r);
+
+  a_refill_above_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_valid_r && (queue_count != '0))
+          |-> (queue_block[qindex_t'(queue_count-1'b1)] < block_t'(refill_block_r)))
+  else $error("refill block %0d at or below the last queue entry", refill_block_r);
+
+  a_refill_below_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_valid_r && (stage_r != S_EMPTY) && (stage_bits_r != '0))
+          |-> (block_t'(refill_block_r) < block_at(
+      stage_word_r, first_set(stage_bits_r)
+  )))
+  else $error("refill block %0d at or above a staged block", refill_block_r);
+
+  a_refill_below_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_valid_r |-> refill_below_pending)
+  else $error("refill block %0d at or above a pending insert", refill_block_r);
+
+  a_refill_not_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_valid_r |-> (stage_r != S_BACK))
+  else $error("refill register loaded while the staging goes back");
+
+  a_refill_appended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_valid_r && quiet) |-> (q_app_valid && queue_room && !i_tail_valid))
+  else $error("refill register not appended in the cycle after its load");
 
   a_remove_from_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rem_stage |-> stage_base[bit_of(

@@ -2,12 +2,13 @@
 //
 // In one cycle the queue either pops up to 16 entries from the front or takes
 // one sorted insert or remove, never both, because a pop and an update never
-// meet on one map. The refill append goes to the back in a cycle without an
-// insert or remove, ahead of the pop of the same cycle. A split tail comes
-// with a pop that empties the queue, so it is written straight into the first
-// entry. An insert into a full queue pushes the last entry out on
-// o_evict_block. Blocks are BLOCK_W bits wide, the block number width of the
-// map's own order.
+// meet on one map. The refill append goes to the back first, in any cycle
+// without a tail, and the insert, the remove, the pop and the eviction all
+// work on the queue with the appended block as its last entry (the view). A
+// split tail comes with a pop that empties the queue, so it is written
+// straight into the first entry. An insert into a full view pushes its last
+// entry out on o_evict_block, which may be the appended block. Blocks are
+// BLOCK_W bits wide, the block number width of the map's own order.
 module tkv_free_queue
   import tkv_pkg::*;
 #(
@@ -52,14 +53,33 @@ module tkv_free_queue
     end
   end
 
+  // View with the append
+  // The append only selects between registers at one index, so the update
+  // block meets the view through the same compares as the queue itself.
+  entries_t             view;
+  logic     [DEPTH-1:0] view_valid;
+  logic     [DEPTH-1:0] append_at;
+  logic                 full;
+  logic                 view_full;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      append_at[i]  = i_app_valid && (count_r == qcount_t'(i));
+      view[i]       = append_at[i] ? i_app_block : entry_r[i];
+      view_valid[i] = valid[i] || append_at[i];
+    end
+    full      = (count_r == qcount_t'(DEPTH));
+    view_full = full || (i_app_valid && (count_r == qcount_t'(DEPTH - 1)));
+  end
+
   // Entries below the update block
   logic [DEPTH-1:0] below;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      below[i] = valid[i] && (entry_r[i] < i_op_block);
+      below[i] = view_valid[i] && (view[i] < i_op_block);
     end
-    o_op_within = |(valid & ~below);
+    o_op_within = |(view_valid & ~below);
   end
 
   // Sorted insert
@@ -73,12 +93,12 @@ module tkv_free_queue
       if ((i == 0) || below[(i+DEPTH-1)%DEPTH]) begin
         inserted[i] = i_op_block;
       end else begin
-        inserted[i] = entry_r[(i+DEPTH-1)%DEPTH];
+        inserted[i] = view[(i+DEPTH-1)%DEPTH];
       end
     end
   end
 
-  // Append, then shift down
+  // Shift down
   // A pop runs through a log shifter, and a remove moves the entries from its
   // own position by one in the shifter's first step. The fifth bit of the pop
   // count only occurs with a full pop, which leaves no valid entry, so the
@@ -102,24 +122,19 @@ module tkv_free_queue
     return shifted;
   endfunction
 
-  entries_t             appended;
   logic     [DEPTH-1:0] first_step;
   entries_t             shifted;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      appended[i]   = (i_app_valid && (count_r == qcount_t'(i))) ? i_app_block : entry_r[i];
       first_step[i] = i_pop_n[0] || (i_rem_valid && !below[i]);
     end
-    shifted = shift_down(appended, first_step, i_pop_n);
+    shifted = shift_down(view, first_step, i_pop_n);
   end
 
   // Next state
-  logic full;
-
-  assign full          = (count_r == qcount_t'(DEPTH));
-  assign o_evict_valid = i_ins_valid && full;
-  assign o_evict_block = entry_r[DEPTH-1];
+  assign o_evict_valid = i_ins_valid && view_full;
+  assign o_evict_block = view[DEPTH-1];
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -130,12 +145,9 @@ module tkv_free_queue
     end
     if (i_tail_valid) begin
       count_nxt = qcount_t'(1);
-    end else if (i_ins_valid) begin
-      count_nxt = full ? count_r : count_r + 1'b1;
-    end else if (i_rem_valid) begin
-      count_nxt = count_r - 1'b1;
     end else begin
-      count_nxt = count_r - qcount_t'(i_pop_n) + qcount_t'(i_app_valid);
+      count_nxt = count_r + qcount_t'(i_app_valid) + qcount_t'(i_ins_valid && !view_full)
+          - qcount_t'(i_rem_valid) - qcount_t'(i_pop_n);
     end
     if (i_clear) begin
       count_nxt = '0;
@@ -170,7 +182,7 @@ module tkv_free_queue
       if ((i + 1 < DEPTH) && valid[(i+1)%DEPTH] && !(entry_r[i] < entry_r[(i+1)%DEPTH])) begin
         sorted = 1'b0;
       end
-      if (valid[i] && (entry_r[i] == i_op_block)) begin
+      if (view_valid[i] && (view[i] == i_op_block)) begin
         rem_found = 1'b1;
       end
     end
@@ -199,15 +211,16 @@ module tkv_free_queue
 
   a_no_pop_with_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_ins_valid || i_rem_valid) |-> ((i_pop_n == '0) && !i_app_valid))
-  else $error("pop or append together with an insert or remove");
+      (i_ins_valid || i_rem_valid) |-> ((i_pop_n == '0) && !i_tail_valid))
+  else $error("pop or tail together with an insert or remove");
 
   a_insert_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins_valid |-> !rem_found)
   else $error("insert of block %0d that is already queued", i_op_block);
 
   a_insert_full_below :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ins_valid && full) |-> o_op_within)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ins_valid && view_full) |-> o_op_within)
   else $error("insert into a full queue above its last entry");
 
   a_remove_found :
@@ -228,19 +241,24 @@ module tkv_free_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_app_valid && (count_r != qcount_t'(i_pop_n))) |-> (entry_r[count_r-1] < i_app_block))
   else $error("append below the last entry");
+
   // Block conservation
   // Every old entry that no remove, eviction or pop takes out must still be
-  // queued a cycle later, together with the block that an insert, append or
-  // tail adds, and the count must follow. With the order check above this
-  // leaves no room for a lost, created or doubled block.
+  // queued a cycle later, together with the appended block unless it was
+  // removed or evicted at once and the block that an insert or tail adds, and
+  // the count must follow. With the order check above this leaves no room
+  // for a lost, created or doubled block.
   entries_t             keep_block_r;
   logic     [DEPTH-1:0] keep_valid_r;
   qblock_t              added_block_r;
   logic                 added_valid_r;
+  qblock_t              app_block_r;
+  logic                 app_kept_r;
   qcount_t              count_expect_r;
   logic                 conserve_r;
   logic                 keep_all;
   logic                 added_found;
+  logic                 app_found;
 
   always_ff @(posedge i_clk) begin
     conserve_r <= i_rst_n && !i_clear;
@@ -251,15 +269,19 @@ module tkv_free_queue
     for (int i = 0; i < DEPTH; i++) begin
       keep_valid_r[i] <= valid[i] && (count_t'(i) >= i_pop_n)
           && !(i_rem_valid && (entry_r[i] == i_op_block))
-          && !(o_evict_valid && (i == DEPTH - 1));
+          && !(o_evict_valid && full && (i == DEPTH - 1));
     end
-    added_valid_r <= i_ins_valid || i_app_valid || i_tail_valid;
-    added_block_r <= i_tail_valid ? i_tail_block : (i_app_valid ? i_app_block : i_op_block);
+    added_valid_r <= i_ins_valid || i_tail_valid;
+    added_block_r <= i_tail_valid ? i_tail_block : i_op_block;
+    app_kept_r <= i_app_valid && !(i_rem_valid && (i_app_block == i_op_block))
+        && !(o_evict_valid && !full);
+    app_block_r <= i_app_block;
   end
 
   always_comb begin
     keep_all = 1'b1;
     added_found = 1'b0;
+    app_found = 1'b0;
     for (int k = 0; k < DEPTH; k++) begin
       logic found;
       found = 1'b0;
@@ -268,6 +290,7 @@ module tkv_free_queue
       end
       if (keep_valid_r[k] && !found) keep_all = 1'b0;
       if (valid[k] && (entry_r[k] == added_block_r)) added_found = 1'b1;
+      if (valid[k] && (entry_r[k] == app_block_r)) app_found = 1'b1;
     end
   end
 
@@ -283,6 +306,10 @@ module tkv_free_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       conserve_r && added_valid_r |-> added_found)
   else $error("free queue dropped block %0d on its way in", added_block_r);
+
+  a_append_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conserve_r && app_kept_r |-> app_found)
+  else $error("free queue dropped appended block %0d", app_block_r);
 `endif
 
 endmodule

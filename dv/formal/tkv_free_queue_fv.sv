@@ -1,4 +1,5 @@
-// Sorted free queue against a shadow of one tracked block and the block count
+// Sorted free queue against a shadow of one tracked block and the block count,
+// with the append beside an insert or remove
 module tkv_free_queue_fv
   import tkv_pkg::*;
 (
@@ -60,15 +61,20 @@ module tkv_free_queue_fv
     tracked_r <= tracked_r;
   end
 
-  // Queue contents seen at the ports
-  logic                full;
-  logic                op_queued;
-  logic                tracked_queued;
-  logic                tracked_popped;
-  logic                above_all;
-  logic                sorted;
+  // Queue contents seen at the ports, and the view with this cycle's append
+  logic   full;
+  logic   view_full;
+  logic   op_queued;
+  logic   op_in_view;
+  logic   op_within_view;
+  logic   tracked_queued;
+  logic   tracked_popped;
+  logic   above_all;
+  logic   sorted;
+  block_t view_last;
 
   assign full = (count == qcount_t'(DEPTH));
+  assign view_full = full || (i_app_valid && (count == qcount_t'(DEPTH - 1)));
 
   always_comb begin
     op_queued = 1'b0;
@@ -87,6 +93,12 @@ module tkv_free_queue_fv
         end
       end
     end
+    op_in_view = op_queued || (i_app_valid && (i_app_block == i_op_block));
+    view_last = i_app_valid ? i_app_block : queue[count-1];
+    op_within_view = i_app_valid && !(i_app_block < i_op_block);
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((qcount_t'(i) < count) && !(queue[i] < i_op_block)) op_within_view = 1'b1;
+    end
   end
 
   // Micro-op rules of the free map
@@ -94,10 +106,10 @@ module tkv_free_queue_fv
     if (i_rst_n) begin
       assume (i_pop_n <= count_t'(count));
       assume (!(i_ins_valid && i_rem_valid));
-      if (i_ins_valid || i_rem_valid) assume ((i_pop_n == '0) && !i_app_valid && !i_tail_valid);
-      if (i_ins_valid) assume (!op_queued);
-      if (i_ins_valid && full) assume (op_within);
-      if (i_rem_valid) assume (op_queued);
+      if (i_ins_valid || i_rem_valid) assume ((i_pop_n == '0) && !i_tail_valid);
+      if (i_ins_valid) assume (!op_in_view);
+      if (i_ins_valid && view_full) assume (op_within_view);
+      if (i_rem_valid) assume (op_in_view);
       if (i_tail_valid) assume ((i_pop_n == count_t'(count)) && !i_app_valid);
       if (i_app_valid) assume (!full && ((i_pop_n == count_t'(count)) || above_all));
     end
@@ -110,12 +122,15 @@ module tkv_free_queue_fv
   qcount_t count_expect_nxt;
 
   always_comb begin
+    // A pop takes only entries that were queued before, and the append comes
+    // ahead of an insert or remove, so those and the eviction can meet the
+    // appended block
     tracked_nxt = tracked_in_r;
+    if (tracked_popped) tracked_nxt = 1'b0;
+    if (i_app_valid && (i_app_block == tracked_r)) tracked_nxt = 1'b1;
     if (i_ins_valid && (i_op_block == tracked_r)) tracked_nxt = 1'b1;
     if (evict_valid && (evict_block == tracked_r)) tracked_nxt = 1'b0;
     if (i_rem_valid && (i_op_block == tracked_r)) tracked_nxt = 1'b0;
-    if (tracked_popped) tracked_nxt = 1'b0;
-    if (i_app_valid && (i_app_block == tracked_r)) tracked_nxt = 1'b1;
     if (i_tail_valid && (i_tail_block == tracked_r)) tracked_nxt = 1'b1;
     if (i_clear) tracked_nxt = 1'b0;
 
@@ -142,8 +157,11 @@ module tkv_free_queue_fv
       assert (count <= qcount_t'(DEPTH));
       assert (count == count_expect_r);
       assert (tracked_queued == tracked_in_r);
-      assert (op_within == (op_queued || !(queue[count-1] < i_op_block)) || (count == '0));
-      if (i_rst_n) assert (evict_valid == (i_ins_valid && full));
+      if (i_rst_n) begin
+        assert (op_within == op_within_view);
+        assert (evict_valid == (i_ins_valid && view_full));
+        if (evict_valid) assert (evict_block == view_last);
+      end
     end
   end
 

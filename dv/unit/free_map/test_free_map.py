@@ -422,6 +422,27 @@ async def start(dut, prefix, seed):
     return harness
 
 
+def summary_levels(pages):
+    """Summary levels above the order-0 leaf, as the interface counts them."""
+    words = pages >> WORD_BITS
+    levels = 0
+    while words > 1:
+        words = -(-words // (1 << WORD_BITS))
+        levels += 1
+    return max(1, levels)
+
+
+def refill_bound(prefix):
+    """The interface's refill time R = 16 + S + 5 for one block per leaf word or
+    up to 16 blocks in one word."""
+    pages, _, _ = MAPS[prefix]
+    return QUEUE_DEPTH + summary_levels(pages) + 5
+
+
+def check_refill(prefix, cycles, bound):
+    assert cycles is None or cycles <= bound, f"{prefix}: refill took {cycles} cycles, the interface gives {bound}"
+
+
 def log_refill(prefix, layout, cycles, free):
     if cycles is None:
         line = f"{prefix} {layout}: not measured, only {free} free blocks"
@@ -465,7 +486,7 @@ async def random_run(dut, prefix, seed, cycles, fill):
     )
 
 
-async def layout_run(dut, prefix, seed, stride, label, limit=None):
+async def layout_run(dut, prefix, seed, stride, label, limit=None, bound=None):
     harness = await start(dut, prefix, seed)
     rng = random.Random(seed)
     blocks = []
@@ -476,6 +497,8 @@ async def layout_run(dut, prefix, seed, stride, label, limit=None):
     await harness.load(blocks)
     worst = await harness.measure_refill(rounds=8)
     log_refill(prefix, label, worst, len(harness.model))
+    if bound is not None:
+        check_refill(prefix, worst, bound)
     # Traffic on the sparse layout, then everything popped
     await harness.random_traffic(600)
     await harness.settle()
@@ -521,13 +544,14 @@ async def test_dense_4k(dut):
     await harness.load(range(0, 700))
     worst = await harness.measure_refill(rounds=8)
     log_refill("p4k_o0", "dense", worst, len(harness.model))
+    check_refill("p4k_o0", worst, refill_bound("p4k_o0"))
     await harness.random_traffic(1500, pop_weight=0.3)
     await harness.settle()
 
 
 @cocotb.test()
 async def test_scattered_leaf_16k(dut):
-    await layout_run(dut, "p16k_o0", 31, 64, "one free block per leaf word")
+    await layout_run(dut, "p16k_o0", 31, 64, "one free block per leaf word", bound=refill_bound("p16k_o0"))
 
 
 @cocotb.test()
@@ -537,12 +561,13 @@ async def test_scattered_summary_16k(dut):
 
 @cocotb.test()
 async def test_scattered_leaf_1m(dut):
-    await layout_run(dut, "p1m_o0", 33, 64, "one free block per leaf word", limit=160)
+    await layout_run(dut, "p1m_o0", 33, 64, "one free block per leaf word", limit=160, bound=refill_bound("p1m_o0"))
 
 
 @cocotb.test()
 async def test_scattered_summary_1m(dut):
-    await layout_run(dut, "p1m_o0", 34, 4096, "one free block per summary word")
+    # The interface gives two cycles a block here, 39 cycles at 2^20 pages
+    await layout_run(dut, "p1m_o0", 34, 4096, "one free block per summary word", bound=39)
 
 
 # Back-to-back frees as the coalescing engine sends them
@@ -1124,3 +1149,110 @@ async def test_unfollowed_reads_leave_proposals(dut):
     dut._log.info("unfollowed reads: %d pending writes started at %s, expected %s", waiting, starts, expected)
     assert starts == expected, f"pending writes started at {starts}, expected {expected}"
     await drain_all(h)
+
+
+# Refill register
+
+
+async def until_refill_step(harness, step, limit=80):
+    """Tick until the coming cycle is the refill register's load cycle (step
+    "load": the staging hands a block over) or its append cycle (step
+    "append": the register is appended). Returns False if it never came."""
+    inst = getattr(harness.dut, f"u_{harness.prefix}")
+    for _ in range(limit):
+        if step == "append" and int(inst.refill_valid_r.value):
+            return True
+        if step == "load" and int(inst.drain.value):
+            return True
+        await harness.tick()
+    return False
+
+
+async def refill_trial(harness, layout, pop, action):
+    """Load the layout, pop to start a refill, and run one action in the first
+    cycle in which the refill register is loaded or appended. Returns whether
+    that cycle came."""
+    h = harness
+    inst = getattr(h.dut, f"u_{h.prefix}")
+    await restart(h)
+    await h.load(layout)
+    await h.settle()
+    await h.tick(pop=pop)
+    kind, block = action
+    if kind == "probe":
+        # The early read goes out in the take's nominal cycle, two cycles
+        # before the append, so the probe meets the register there
+        for _ in range(80):
+            if int(inst.take_flight_r.value) & 2:
+                break
+            await h.tick()
+        await h.tick(ahead=block)
+        await h.tick()
+        hit = bool(int(inst.refill_valid_r.value)) and int(inst.refill_block_r.value) == block
+        await h.tick(probe=block)
+        return hit
+    if kind == "clear_load":
+        hit = await until_refill_step(h, "load")
+        if hit:
+            await h.tick(clear=True)
+            h.model.clear()
+            while h.busy:
+                await h.tick()
+            for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
+                assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
+            assert h.count == 0
+        return hit
+    hit = await until_refill_step(h, "append")
+    if not hit:
+        return False
+    if kind == "clear_append":
+        await h.tick(clear=True)
+        h.model.clear()
+        while h.busy:
+            await h.tick()
+        for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
+            assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
+        assert h.count == 0
+        return True
+    hit = h.count == QUEUE_DEPTH - 1 and int(inst.refill_block_r.value) == 69
+    upd = (UPD_INSERT, block) if kind == "insert" else (UPD_REMOVE, block)
+    await h.tick(upd=upd, fired=True)
+    if hit and kind == "insert" and block < 69:
+        # The view was full, so the appended 69 was evicted back to its word
+        assert staged(h, 69) and 69 not in h.queue, f"69 not evicted to the staging, queue {h.queue}"
+    if hit and kind == "insert" and block > 69:
+        assert staged(h, block) and h.queue[-1] == 69, f"{block} not staged beside the append of 69"
+    return hit
+
+
+@cocotb.test()
+async def test_refill_register_races(dut):
+    """Queue of 15 ending at 30 and leaf word 1 holding 69 and 73. In 69's append
+    cycle a free inserts 50 (below it, 69 is evicted back to the staging), 71
+    (above it, into the staging), or 5 (below the whole queue), removes 69, or
+    probes it, and a clear comes in the cycle in which 69 is loaded or appended.
+    The queue is checked against the model in every cycle and drained at the end."""
+    h = await start(dut, "p16k_o0", 62)
+    layout = list(range(0, 32, 2)) + [69, 73, 200, 300, 4100]
+    actions = [
+        ("insert", 50),
+        ("insert", 71),
+        ("insert", 5),
+        ("remove", 69),
+        ("probe", 69),
+        ("clear_load", None),
+        ("clear_append", None),
+    ]
+    hits = {}
+    for action in actions:
+        hit = await refill_trial(h, layout, pop=1, action=action)
+        hits[action] = hit
+        if action[0].startswith("clear"):
+            # A fresh load after the clear must come out exactly
+            await h.load([7, 2000, 3001])
+            await h.settle()
+            assert h.queue == [7, 2000, 3001], f"queue {h.queue} after a clear around the refill register"
+        await drain_all(h)
+    dut._log.info("refill register: %s", ", ".join(f"{k} {b}: {int(v)}" for (k, b), v in hits.items()))
+    missed = [action for action, hit in hits.items() if not hit]
+    assert not missed, f"the refill register was not in the intended cycle for {missed}"
