@@ -4,13 +4,12 @@
 // leaf bitmap with summary levels above it. A bitmap update whose word the
 // same free probed two cycles earlier is written straight from that read, and
 // any other bit operation waits in tkv_free_pending for a read-modify-write
-// slot. The refill walker follows the summaries upward in address order, takes
-// one whole leaf word into its staging register, and the staging hands its
-// blocks one per cycle through the refill register to the back of the queue.
-// The leaf RAM reads two cycles ahead: a probe's word is
-// read from the early read of its free, and takes and read-modify-writes are
-// proposed on the leaf port two cycles before their nominal cycle, where the
-// map confirms or drops them.
+// slot. The refill walker follows the summaries upward in address order and
+// takes one whole leaf word into its staging register, which hands its blocks
+// one per cycle through the refill register to the back of the queue. The
+// leaf RAM reads two cycles ahead: a probe's word is read from the early read
+// of its free, and takes and read-modify-writes are proposed on the leaf port
+// two cycles before their nominal cycle, where the map confirms or drops them.
 module tkv_free_map
   import tkv_pkg::*;
 #(
