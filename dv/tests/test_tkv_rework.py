@@ -38,12 +38,12 @@ from tkv_traffic import RandomTraffic, drain_pool, leaf_word_pool, top_blocks
 ADDR_CTRL = 0x00C
 ADDR_IRQ_STATUS = 0x010
 ADDR_ERR_LEVEL = 0x020
+ADDR_ERR_POP = 0x030
 ADDR_RSV_BASE = 0x040
 ADDR_RSV_COUNT = 0x060
 CTRL_REINIT = 1 << 0
 IRQ_ERROR = 1 << 0
 IRQ_INIT_DONE = 1 << 3
-ADDR_ERR_POP = 0x030
 
 # The ports gate o_req_ready and o_rsp_valid with the registered reset, so
 # both read low from the cycle after the first edge with i_rst_n low
