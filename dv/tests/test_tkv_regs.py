@@ -12,7 +12,7 @@ from cocotb.triggers import RisingEdge
 
 import tkv_cover
 from tkv_apb import RegisterPort, Transfer
-from tkv_env import BATCH_MAX, Env, Request, TestbenchError, Ticket
+from tkv_env import BATCH_MAX, RESET_SETTLE_CYCLES, Env, Request, TestbenchError, Ticket
 from tkv_model import BuddyModel, Op, Status
 from tkv_reg_model import (
     AVAIL,
@@ -360,11 +360,12 @@ async def test_reg_reset_restores(dut):
     await bench.expect_read(IRQ_STATUS, IRQ_INIT_DONE, " after the second reset")
     await bench.check_all(" after the second reset")
 
-    # o_irq is registered, so it may still be high in the first reset cycle only
+    # The reset reaches the register block two cycles after the first low
+    # edge, so o_irq may still be high in the first three reset cycles
     await env.cycles(2)
-    high = [cycle for cycle in range(reset_cycle + 1, env.cycle) if port.irq.get(cycle)]
+    high = [cycle for cycle in range(reset_cycle + RESET_SETTLE_CYCLES, env.cycle) if port.irq.get(cycle)]
     if high:
-        env.fail(f"o_irq high in cycles {high[:4]} from the second cycle of reset on, with IRQ_ENABLE reset to 0")
+        env.fail(f"o_irq high in cycles {high[:4]} from the fourth cycle of reset on, with IRQ_ENABLE reset to 0")
     dut._log.info("%d polls during initialization saw INIT_BUSY 1 and INIT_DONE 0", polls)
 
     # A reset in the middle of traffic with errors leaves no record behind
