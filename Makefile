@@ -240,8 +240,9 @@ pnr-table:
 	PNR_DIR=$(PNR_DIR) PNR_UNITS="$(PNR_UNITS)" $(PYTHON) syn/pnr_table.py
 
 # Gate-level simulation of the smallest top-level build. The flow's synth
-# step writes the netlist, and one top-level test runs on it in Icarus from
-# unknown initial values.
+# step writes the netlist, we check that the reset and handshake copies of
+# tkv_top are separate flops in it, and one top-level test runs on it in
+# Icarus from unknown initial values.
 GLS_BUILD := small
 GLS_MODULE := test_tkv_alloc
 GLS_TEST := test_alloc_every_order
@@ -262,6 +263,9 @@ gls-synth:
 	TMPDIR=/tmp TKV_TOP_PARAMS="$(GLS_PARAMS)" $(GLS_FLOW) synth
 
 gls: gls-synth
+	$(PYTHON) syn/check_copies.py $(GLS_NETLIST) \
+	  --num-pages $(patsubst NUM_PAGES=%,%,$(filter NUM_PAGES=%,$(GLS_SIZE))) \
+	  --max-order $(patsubst MAX_ORDER=%,%,$(filter MAX_ORDER=%,$(GLS_SIZE)))
 	rm -f $(GLS_DIR)/sim/results.xml
 	TMPDIR=/tmp $(MAKE) --no-print-directory -f syn/gls.mk GLS_NETLIST=$(GLS_NETLIST) \
 	  GLS_BUILD=$(GLS_BUILD) GLS_MODULE=$(GLS_MODULE) GLS_TEST=$(GLS_TEST) SIM_BUILD=$(GLS_DIR)/sim
