@@ -4,9 +4,9 @@
 // blocks saturated at 16, and move the head of the issue queue into a
 // one-entry slot, from which every operation fires in queue order. An
 // allocation is planned while it is the head and again every cycle it waits
-// in the slot, so the fire decision reads only registers, and a free in the
-// slot fires one cycle after its early read. Nothing that a plan computes
-// feeds a count register.
+// in the slot, so the fire decision reads only registers. A free fires one
+// cycle after its early read reaches the maps, and we pick that read one
+// cycle earlier still, from a guess of the slot's next fire.
 module tkv_issue
   import tkv_pkg::*;
 #(
@@ -55,16 +55,18 @@ module tkv_issue
 );
 
   localparam int unsigned TOP_ORDER = MAX_ORDER - 1;
+  localparam int unsigned PAGE_BITS = $clog2(NUM_PAGES);
   localparam int unsigned FREE_STAGES = 3;
   localparam int unsigned IDLE_CYCLES = 4;
 
-  // A walker takes a leaf word only in a cycle with no probe of its map in it
-  // or two cycles before. After STARVE_FIRES frees that probe a map whose
-  // refill a held allocation waits for, frees that probe it stay back for
-  // BUBBLE_CYCLES, so the map sees one such cycle in every eight.
-  localparam int unsigned STARVE_FIRES = 5;
+  // A walker takes a leaf word only in a cycle with no early read and no
+  // probe of its map. After STARVE_READS early reads of frees that probe a
+  // map whose refill a held allocation waits for, the next BUBBLE_CYCLES
+  // decisions read no such free, so the map sees one such cycle in every
+  // eight.
+  localparam int unsigned STARVE_READS = 5;
   localparam int unsigned BUBBLE_CYCLES = 3;
-  localparam int unsigned STARVE_W = $clog2(STARVE_FIRES + 1);
+  localparam int unsigned STARVE_W = $clog2(STARVE_READS + 1);
   localparam int unsigned BUBBLE_W = $clog2(BUBBLE_CYCLES + 1);
 
   // Capacity saturates at the batch limit. A second copy saturated at twice
@@ -156,10 +158,17 @@ module tkv_issue
   count_t      [  MAX_ORDER-1:0] level_down_nxt;
   count_t      [  MAX_ORDER-1:0] level_keep_nxt;
   count_t      [  MAX_ORDER-1:0] level_up_nxt;
+  small_t      [  MAX_ORDER-1:0] fire_small_r;
+  small_t      [  MAX_ORDER-1:0] fire_small_nxt;
+  count_t      [  MAX_ORDER-1:0] fire_down_r;
+  count_t      [  MAX_ORDER-1:0] fire_keep_r;
+  count_t      [  MAX_ORDER-1:0] fire_up_r;
+  count_t      [  MAX_ORDER-1:0] fire_down_nxt;
+  count_t      [  MAX_ORDER-1:0] fire_keep_nxt;
+  count_t      [  MAX_ORDER-1:0] fire_up_nxt;
   count_t      [  MAX_ORDER-1:0] cap_r;
   count_t      [  MAX_ORDER-1:0] cap_keep;
   count_t      [  MAX_ORDER-1:0] cap_fire;
-  ahead_t                        ahead;
   logic        [  MAX_ORDER-1:0] big_r;
   logic        [  MAX_ORDER-1:0] big_keep;
   logic        [  MAX_ORDER-1:0] big_fire;
@@ -202,31 +211,31 @@ module tkv_issue
   logic                          slot_proof_r;
   logic                          slot_ahead_r;
   logic                          slot_alloc;
+  logic                          look_proof;
 
   // Frees in X1 to X3, index 0 is X1
   logic        [FREE_STAGES-1:0] free_valid_r;
   order_t      [FREE_STAGES-1:0] free_order_r;
 
-  // Allocation in X1
-  logic                          alloc_valid_r;
+  // Allocation in X1, with one valid per order that it can change
+  logic        [  MAX_ORDER-1:0] alloc_hit_r;
   order_t                        alloc_source_r;
   count_t      [  MAX_ORDER-1:0] alloc_take_r;
   logic        [  MAX_ORDER-1:0] alloc_tail_r;
-  logic        [  MAX_ORDER-1:0] alloc_mask_r;
   delta_t      [  MAX_ORDER-1:0] alloc_delta_r;
   delta_t      [  MAX_ORDER-1:0] alloc_pops_r;
   avail_t      [  MAX_ORDER-1:0] queue_avail;
 
   logic                          init_seen_r;
   logic        [IDLE_CYCLES-1:0] fire_history_r;
+  logic                          idle_r;
 
   // Walker bubbles
   logic        [  MAX_ORDER-1:0] hungry_r;
   logic        [   STARVE_W-1:0] starve_r;
   logic        [   BUBBLE_W-1:0] bubble_r;
   logic        [   BUBBLE_W-1:0] bubble_nxt;
-  logic                          slot_starves;
-  logic                          head_starves;
+  logic                          pick_starves;
 
   // Wait decisions
   logic                          head_free;
@@ -235,13 +244,33 @@ module tkv_issue
   logic                          queue_short;
   logic                          alloc_busy;
   logic                          slot_busy;
-  logic                          head_busy;
   logic                          alloc_go;
   logic                          free_go;
   logic                          fire;
   logic                          load;
-  logic                          slot_keeps_free;
-  logic                          ahead_valid;
+
+  // Early read, decided two cycles before the fire
+  logic        [  MAX_ORDER-1:0] calm;
+  logic                          next_valid;
+  logic                          next_free;
+  order_t                        next_order;
+  page_t                         next_page;
+  logic                          next_read;
+  logic                          next_fires;
+  logic                          move_held;
+  logic                          stay_held;
+  logic                          stay_short;
+  logic                          front_free;
+  order_t                        front_order;
+  page_t                         front_page;
+  logic                          pick_valid;
+  logic                          pick_slot;
+  order_t                        pick_order;
+  page_t                         pick_page;
+  ahead_t                        ahead_nxt;
+  ahead_t                        ahead_r;
+  logic                          ahead_slot_r;
+  ahead_t                        ahead_table_r;
 
   // Count changes of this cycle
   //
@@ -256,7 +285,7 @@ module tkv_issue
       merge_plus[m] = i_merge.inserted[m] || init_plus[m];
 
       delta[m] = delta_t'({1'b0, merge_plus[m]}) - delta_t'({1'b0, merge_minus[m]});
-      if (alloc_valid_r) begin
+      if (alloc_hit_r[m]) begin
         delta[m] = delta[m] + alloc_delta_r[m];
       end
       count_keep[m] = count_r[m] + free_count_t'(delta[m]);
@@ -267,17 +296,17 @@ module tkv_issue
   //
   // small_r is exact below SMALL_LIMIT and saturated there. The planners see
   // an order at one of three levels, for a merge change of -1, 0 and +1, so
-  // the merge only selects in front of them. An order that no allocation in
-  // X1 or the slot touches takes its levels from registers. A touched order
-  // adds the allocations' changes first, from registers only. Only the
-  // lookahead planner adds the slot's change, because the head moves in only
-  // when the slot is empty or fires.
+  // the merge only selects in front of them. The levels come from registers,
+  // level_*_r for an order that the allocation in X1 leaves alone and fire_*_r,
+  // which were loaded with the slot's change a cycle early, for one that it
+  // changes. Only the lookahead planner adds the slot's change of this cycle,
+  // because the head moves in only when the slot is empty or fires.
   always_comb begin
     slot_alloc = slot_valid_r && !slot_free_r;
     for (int m = 0; m < MAX_ORDER; m++) begin
       small_sum_t sum;
-      small_sum_t refresh_base;
       small_sum_t look_base;
+      small_sum_t fire_sum;
       count_t     refresh_down;
       count_t     refresh_keep;
       count_t     refresh_up;
@@ -289,7 +318,7 @@ module tkv_issue
 
       // The capacity sums leave the merge out, so they start from registers
       sum = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'({1'b0, init_plus[m]});
-      if (alloc_valid_r) begin
+      if (alloc_hit_r[m]) begin
         sum = sum + small_sum_t'(alloc_delta_r[m]);
       end
       near[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
@@ -298,20 +327,16 @@ module tkv_issue
       sum = sum + small_sum_t'(slot_delta[m]);
       near_fire[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
 
-      refresh_base = small_sum_t'({1'b0, small_r[m]});
-      if (alloc_valid_r) begin
-        refresh_base = refresh_base + small_sum_t'(alloc_delta_r[m]);
-      end
-      look_base = refresh_base + small_sum_t'(slot_delta[m]);
-
-      if (alloc_valid_r && alloc_mask_r[m]) begin
-        refresh_down = seen_level(refresh_base - small_sum_t'(1));
-        refresh_keep = seen_level(refresh_base);
-        refresh_up   = seen_level(refresh_base + small_sum_t'(1));
+      if (alloc_hit_r[m]) begin
+        refresh_down = fire_down_r[m];
+        refresh_keep = fire_keep_r[m];
+        refresh_up   = fire_up_r[m];
+        look_base    = small_sum_t'({1'b0, fire_small_r[m]}) + small_sum_t'(slot_delta[m]);
       end else begin
         refresh_down = level_down_r[m];
         refresh_keep = level_keep_r[m];
         refresh_up   = level_up_r[m];
+        look_base    = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'(slot_delta[m]);
       end
       if (slot_alloc && slot_mask_r[m]) begin
         look_down = seen_level(look_base - small_sum_t'(1));
@@ -336,6 +361,7 @@ module tkv_issue
       refresh_counts[m] = free_count_t'(refresh_level);
       look_counts[m] = free_count_t'(look_level);
 
+      // Levels of the next cycle, with and without the slot's change
       small_nxt[m] = (count_keep[m] >= free_count_t'(SMALL_LIMIT)) ? small_t'(SMALL_LIMIT) :
           small_t'(count_keep[m]);
       level_keep_nxt[m] = (count_keep[m] >= free_count_t'(PLAN_LIMIT)) ? count_t'(PLAN_LIMIT) :
@@ -344,6 +370,18 @@ module tkv_issue
           count_t'(count_keep[m]) + count_t'(1);
       level_down_nxt[m] = (count_keep[m] >= free_count_t'(PLAN_LIMIT + 1)) ? count_t'(PLAN_LIMIT) :
           count_t'(count_keep[m]) - count_t'(1);
+
+      fire_sum = small_sum_t'({1'b0, small_nxt[m]}) + small_sum_t'(slot_delta[m]);
+      if (fire_sum < small_sum_t'(0)) begin
+        fire_small_nxt[m] = '0;
+      end else if (fire_sum >= small_sum_t'(SMALL_LIMIT)) begin
+        fire_small_nxt[m] = small_t'(SMALL_LIMIT);
+      end else begin
+        fire_small_nxt[m] = small_t'(fire_sum);
+      end
+      fire_down_nxt[m] = seen_level(fire_sum - small_sum_t'(1));
+      fire_keep_nxt[m] = seen_level(fire_sum);
+      fire_up_nxt[m]   = seen_level(fire_sum + small_sum_t'(1));
     end
   end
 
@@ -458,7 +496,7 @@ module tkv_issue
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
       queue_avail[m] = avail_t'(i_queue_count[m]);
-      if (alloc_valid_r) begin
+      if (alloc_hit_r[m]) begin
         queue_avail[m] = queue_avail[m] + avail_t'(alloc_tail_r[m]) - avail_t'(alloc_take_r[m]);
       end
       if (merge_minus[m] && (queue_avail[m] != '0)) begin
@@ -480,7 +518,7 @@ module tkv_issue
       logic       covers;
       base = small_sum_t'({1'b0, small_r[m]});
       drained = 1'b0;
-      if (alloc_valid_r) begin
+      if (alloc_hit_r[m]) begin
         base = base + small_sum_t'(alloc_delta_r[m]);
         drained = (avail_t'(i_queue_count[m]) ==
                    avail_t'(alloc_take_r[m]) - avail_t'(alloc_tail_r[m]));
@@ -543,60 +581,184 @@ module tkv_issue
   end
 
   // Move the head into the slot
-  //
-  // A free is read early only when it moves in or waits in the slot, and
-  // only when the registers show that nothing holds its fire in the next
-  // cycle. A free that kept reading while it waits would take the leaf port
-  // from the walker and the pending buffer that the slot waits for.
-  always_comb begin
-    head_free = (i_op.op == OP_FREE);
-    load = i_op_valid && engine_open && (!slot_valid_r || fire);
-    slot_keeps_free = slot_valid_r && slot_free_r && !free_go;
-    slot_starves = (hungry_r & probes_of(slot_op_r.order)) != '0;
-    head_starves = (hungry_r & probes_of(i_op.order)) != '0;
-    head_busy = (i_map_busy & above_of(i_op.order)) != '0;
+  assign head_free = (i_op.op == OP_FREE);
+  assign load = i_op_valid && engine_open && (!slot_valid_r || fire);
 
+  // Early read
+  //
+  // A read decided in t reaches the maps in t+1 and its free fires in t+2,
+  // so we decide on the slot of t+1. A free there that is not expected to
+  // fire in t+1 is read for the slot. If the slot will be empty or its
+  // operation is expected to fire, the head of t+1 is read. A free behind an
+  // allocation that is expected to wait is not read, so the walker and the
+  // pending buffer that the allocation waits for keep the leaf port. A wrong
+  // guess only moves a read, because the fire checks its own registers.
+  always_comb begin
+    logic                 own_calm;
+    logic [MAX_ORDER-1:0] probed;
+
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      calm[m] = !i_map_busy[m] || !i_busy_soon[m];
+    end
+
+    // Slot of the next cycle
+    next_valid = load || (slot_valid_r && !fire);
+    next_free  = load ? head_free : slot_free_r;
+    next_order = load ? i_op.order : slot_op_r.order;
+    next_page  = load ? i_op.page : slot_op_r.page;
+    next_read  = ahead_r.valid && (ahead_slot_r ? (slot_valid_r && !fire) : load);
+
+    // Head of the next cycle
+    if (load && i_op_next_valid) begin
+      front_free  = (i_op_next.op == OP_FREE);
+      front_order = i_op_next.order;
+      front_page  = i_op_next.page;
+    end else if (!load && i_op_valid) begin
+      front_free  = head_free;
+      front_order = i_op.order;
+      front_page  = i_op.page;
+    end else begin
+      front_free  = i_push_free;
+      front_order = i_push_op.order;
+      front_page  = i_push_op.page;
+    end
+
+    // An allocation moving in has no plan yet, so only its order and the
+    // frees ahead of it count
+    own_calm = 1'b0;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      if (i_op.order == order_t'(m)) begin
+        own_calm = calm[m];
+      end
+    end
+    move_held = (free_go && (slot_op_r.order <= i_op.order)) ||
+        (free_valid_r[0] && (free_order_r[0] <= i_op.order)) ||
+        (free_valid_r[1] && (free_order_r[1] <= i_op.order) && !look_proof);
+
+    // An allocation that stays is guessed from its registered plan. The
+    // queue count of the next cycle is at least the count less the pops in
+    // X1 and the buddy removed in X3, plus the refill appended now.
+    stay_held = (free_valid_r[0] && (free_order_r[0] <= plan_r.read_top)) ||
+        (free_valid_r[1] && (free_order_r[1] <= plan_r.read_top) && !slot_proof_r);
+    probed = free_valid_r[1] ? probes_of(free_order_r[1]) : '0;
+    stay_short = 1'b0;
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      need_t need;
+      need_t have;
+      need = need_t'(plan_r.take[m]) + need_t'(alloc_pops_r[m]) + need_t'({1'b0, merge_minus[m]});
+      if (probed[m]) begin
+        need = need + need_t'(1);
+      end
+      have = need_t'(i_queue_count[m]) + need_t'({1'b0, i_refill[m]});
+      if ((plan_r.take[m] != '0) && (have < need)) begin
+        stay_short = 1'b1;
+      end
+    end
+
+    if (!next_valid) begin
+      next_fires = 1'b1;
+    end else if (next_free) begin
+      next_fires = next_read && ((~calm & above_of(next_order)) == '0);
+    end else if (load) begin
+      next_fires = !move_held && own_calm;
+    end else begin
+      next_fires = !stay_held && !stay_short && ((~calm & slot_mask_r) == '0);
+    end
+
+    // Target
+    pick_slot = next_valid && next_free && !next_fires;
+    if (pick_slot) begin
+      pick_valid = 1'b1;
+      pick_order = next_order;
+      pick_page  = next_page;
+    end else begin
+      pick_valid = next_fires && front_free;
+      pick_order = front_order;
+      pick_page  = front_page;
+    end
+
+    pick_starves = (hungry_r & probes_of(pick_order)) != '0;
+
+    ahead_nxt.valid = engine_open && pick_valid && ((~calm & above_of(pick_order)) == '0) &&
+        !((bubble_r != '0) && pick_starves);
+    ahead_nxt.order = pick_order;
+    ahead_nxt.page = pick_page;
+
+    // Walker bubble
     if (bubble_r != '0) begin
       bubble_nxt = bubble_r - 1'b1;
-    end else if (free_go && slot_starves && (starve_r == STARVE_W'(STARVE_FIRES - 1))) begin
+    end else if (ahead_nxt.valid && pick_starves && (starve_r == STARVE_W'(STARVE_READS - 1))) begin
       bubble_nxt = BUBBLE_W'(BUBBLE_CYCLES);
     end else begin
       bubble_nxt = '0;
     end
+  end
 
-    if (slot_keeps_free) begin
-      ahead_valid = engine_open && !slot_busy && !((bubble_nxt != '0) && slot_starves);
+  // Copies of the early read
+  //
+  // Each copy sits beside its map or the order table and loads the same
+  // decision, so each is its own process kept from merging. Map m reads the
+  // order-m block that holds the page, so its copy keeps only those bits.
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_ahead
+    if (!i_rst_n || i_clear) begin
+      ahead_r.valid <= 1'b0;
+      ahead_slot_r  <= 1'b0;
     end else begin
-      ahead_valid = load && head_free && !head_busy && !((bubble_nxt != '0) && head_starves);
+      ahead_r.valid <= ahead_nxt.valid;
+      ahead_slot_r  <= pick_slot;
     end
+    ahead_r.order <= ahead_nxt.order;
+    ahead_r.page  <= ahead_nxt.page;
   end
 
-  assign ahead.valid = ahead_valid;
-  assign ahead.order = slot_keeps_free ? slot_op_r.order : i_op.order;
-  assign ahead.page  = slot_keeps_free ? slot_op_r.page : i_op.page;
+  (* keep *)
+  always_ff @(posedge i_clk) begin : p_ahead_table
+    if (!i_rst_n || i_clear) begin
+      ahead_table_r.valid <= 1'b0;
+    end else begin
+      ahead_table_r.valid <= ahead_nxt.valid;
+    end
+    ahead_table_r.order <= ahead_nxt.order;
+    ahead_table_r.page  <= ahead_nxt.page;
+  end
 
-  // Copies of the early read, qualified for each map
+  assign o_ahead_table = ahead_table_r;
+
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_ahead
-    always_comb begin
-      o_ahead_map[m] = ahead;
-      o_ahead_map[m].valid = ahead.valid && (ahead.order <= order_t'(m)) && (m != TOP_ORDER);
+    if (m < TOP_ORDER) begin : g_copy
+      logic                 valid_r;
+      logic [PAGE_BITS-1:m] block_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin : p_ahead_map
+        if (!i_rst_n || i_clear) begin
+          valid_r <= 1'b0;
+        end else begin
+          valid_r <= ahead_nxt.valid && (ahead_nxt.order <= order_t'(m));
+        end
+        block_r <= ahead_nxt.page[PAGE_BITS-1:m];
+      end
+
+      always_comb begin
+        o_ahead_map[m] = '0;
+        o_ahead_map[m].valid = valid_r;
+        o_ahead_map[m].order = order_t'(m);
+        o_ahead_map[m].page[PAGE_BITS-1:m] = block_r;
+      end
+    end else begin : g_top
+      // The top order is never probed
+      assign o_ahead_map[m] = '0;
     end
   end
-  assign o_ahead_table = ahead;
 
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_ahead_inputs;
-  assign unused_ahead_inputs = ^{i_op_next_valid, i_op_next, i_push_free, i_push_op, i_busy_soon,
-                                 i_refill};
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign o_op_pop      = load;
-  assign o_alloc_fire  = alloc_go;
-  assign o_free_fire   = free_go;
-  assign o_fire_op     = slot_op_r;
-  assign o_fire_plan   = plan_r;
-  assign o_free_count  = count_r;
-  assign o_idle        = (fire_history_r == '0) && !slot_valid_r;
+  assign o_op_pop = load;
+  assign o_alloc_fire = alloc_go;
+  assign o_free_fire = free_go;
+  assign o_fire_op = slot_op_r;
+  assign o_fire_plan = plan_r;
+  assign o_free_count = count_r;
+  assign o_idle = idle_r;
 
   // Control state
   //
@@ -609,12 +771,16 @@ module tkv_issue
       level_down_r   <= '0;
       level_keep_r   <= '0;
       level_up_r     <= '0;
+      fire_small_r   <= '0;
+      fire_down_r    <= '0;
+      fire_keep_r    <= '0;
+      fire_up_r      <= '0;
       cap_r          <= '0;
       merge_cap_r    <= '0;
       big_r          <= '0;
       init_valid_r   <= 1'b0;
       free_valid_r   <= '0;
-      alloc_valid_r  <= 1'b0;
+      alloc_hit_r    <= '0;
       alloc_pops_r   <= '0;
       slot_valid_r   <= 1'b0;
       slot_ahead_r   <= 1'b0;
@@ -624,17 +790,21 @@ module tkv_issue
       starve_r       <= '0;
       bubble_r       <= '0;
     end else begin
-      count_r       <= count_keep;
-      small_r       <= small_nxt;
-      level_down_r  <= level_down_nxt;
-      level_keep_r  <= level_keep_nxt;
-      level_up_r    <= level_up_nxt;
-      cap_r         <= alloc_go ? cap_fire : cap_keep;
-      merge_cap_r   <= merge_cap;
-      big_r         <= alloc_go ? big_fire : big_keep;
-      init_valid_r  <= i_init_blk.valid;
-      free_valid_r  <= {free_valid_r[FREE_STAGES-2:0], free_go};
-      alloc_valid_r <= alloc_go && plan_r.fits;
+      count_r      <= count_keep;
+      small_r      <= small_nxt;
+      level_down_r <= level_down_nxt;
+      level_keep_r <= level_keep_nxt;
+      level_up_r   <= level_up_nxt;
+      fire_small_r <= fire_small_nxt;
+      fire_down_r  <= fire_down_nxt;
+      fire_keep_r  <= fire_keep_nxt;
+      fire_up_r    <= fire_up_nxt;
+      cap_r        <= alloc_go ? cap_fire : cap_keep;
+      merge_cap_r  <= merge_cap;
+      big_r        <= alloc_go ? big_fire : big_keep;
+      init_valid_r <= i_init_blk.valid;
+      free_valid_r <= {free_valid_r[FREE_STAGES-2:0], free_go};
+      alloc_hit_r  <= (alloc_go && plan_r.fits) ? slot_mask_r : '0;
       for (int m = 0; m < MAX_ORDER; m++) begin
         alloc_pops_r[m] <= (alloc_go && plan_r.fits) ? -slot_delta[m] : '0;
       end
@@ -642,7 +812,7 @@ module tkv_issue
       fire_history_r <= {fire_history_r[IDLE_CYCLES-2:0], fire};
       hungry_r       <= i_short;
       bubble_r       <= bubble_nxt;
-      slot_ahead_r   <= ahead_valid;
+      slot_ahead_r   <= next_read;
 
       if (load) begin
         slot_valid_r <= 1'b1;
@@ -652,14 +822,25 @@ module tkv_issue
 
       if (hungry_r == '0 || bubble_r != '0) begin
         starve_r <= '0;
-      end else if (free_go && slot_starves) begin
-        starve_r <= (starve_r == STARVE_W'(STARVE_FIRES - 1)) ? '0 : starve_r + 1'b1;
+      end else if (ahead_nxt.valid && pick_starves) begin
+        starve_r <= (starve_r == STARVE_W'(STARVE_READS - 1)) ? '0 : starve_r + 1'b1;
       end
+    end
+  end
+
+  // Idle of the cycle before, as every unit reports it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= (fire_history_r == '0) && !slot_valid_r;
     end
   end
 
   // Slot payload, qualified by slot_valid_r. A waiting allocation takes the
   // refresh plan of every cycle.
+  assign look_proof = proof_of(i_op.order, i_op.count, look_counts);
+
   always_ff @(posedge i_clk) begin
     if (load) begin
       slot_free_r  <= head_free;
@@ -668,7 +849,7 @@ module tkv_issue
       slot_tail_r  <= look_tail;
       slot_mask_r  <= look_mask;
       slot_stale_r <= look_stale;
-      slot_proof_r <= proof_of(i_op.order, i_op.count, look_counts);
+      slot_proof_r <= look_proof;
     end else begin
       plan_r       <= refresh_plan;
       slot_tail_r  <= refresh_tail;
@@ -683,7 +864,6 @@ module tkv_issue
     free_order_r   <= {free_order_r[FREE_STAGES-2:0], slot_op_r.order};
     alloc_source_r <= plan_r.src_order;
     alloc_tail_r   <= slot_tail_r;
-    alloc_mask_r   <= slot_mask_r;
     alloc_delta_r  <= slot_delta;
     init_order_r   <= i_init_blk.order;
     for (int m = 0; m < MAX_ORDER; m++) begin
@@ -692,6 +872,17 @@ module tkv_issue
   end
 
 `ifndef SYNTHESIS
+
+  // Allocation in X1, for the checks only
+  logic alloc_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      alloc_valid_r <= 1'b0;
+    end else begin
+      alloc_valid_r <= alloc_go && plan_r.fits;
+    end
+  end
 
   // Exact saturated capacity, written out independently of the staged copy
   function automatic count_t exact_capacity(free_count_t [MAX_ORDER-1:0] counts,
@@ -826,19 +1017,113 @@ module tkv_issue
       after_slot, int'(i_op.order)
   ));
 
+  // Early read
   free_after_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_fire |-> $past(
-      ahead.valid
+      ahead_r.valid
   ) && ($past(
-      ahead.page
+      ahead_r.page
   ) == o_fire_op.page) && ($past(
-      ahead.order
+      ahead_r.order
   ) == o_fire_op.order));
 
-  ahead_from_slot_or_head :
+  a_head_read_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ahead.valid |-> (slot_valid_r && slot_free_r && !o_free_fire) ||
-                        (o_op_pop && i_op.op == OP_FREE));
+      ahead_r.valid && !ahead_slot_r |-> i_op_valid && (i_op.op == OP_FREE) &&
+                                         (i_op.page == ahead_r.page) &&
+                                         (i_op.order == ahead_r.order));
+
+  a_slot_read_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ahead_r.valid && ahead_slot_r |-> slot_valid_r && slot_free_r && !o_free_fire &&
+                                        (slot_op_r.page == ahead_r.page) &&
+                                        (slot_op_r.order == ahead_r.order));
+
+  // The head of the next cycle comes from the entry behind the head or from
+  // the request pushed now
+  a_next_becomes_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_pop && i_op_next_valid |=> i_op_valid && (i_op == $past(
+      i_op_next
+  )));
+
+  a_push_becomes_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push_free && (o_op_pop ? !i_op_next_valid : !i_op_valid) |=> i_op_valid && (i_op == $past(
+      i_push_op
+  )));
+
+  a_push_is_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push_free |-> (i_push_op.op == OP_FREE));
+
+  logic [MAX_ORDER-1:0] map_copy_ok;
+
+  always_comb begin
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      logic want;
+      want = ahead_r.valid && (ahead_r.order <= order_t'(m)) && (m < int'(TOP_ORDER));
+      map_copy_ok[m] = (o_ahead_map[m].valid == want) &&
+          (!want || ((o_ahead_map[m].page >> m) == (ahead_r.page >> m)));
+    end
+  end
+
+  a_ahead_copies_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ahead_table == ahead_r) && (map_copy_ok == '1));
+
+  // A read behind an allocation that stays in the slot was decided on its
+  // registered plan and a lower bound of its queues. Only a merge in the
+  // cycle of the decision can change that plan, so without one the
+  // allocation is not short when the read arrives.
+  a_no_read_while_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      slot_alloc && !o_alloc_fire && !i_merge.valid
+  ) && slot_alloc && queue_short |-> !ahead_r.valid);
+
+  // Reads that nobody follows
+  //
+  // A read decided behind an allocation in the slot goes to waste when that
+  // allocation does not fire in the cycle of the read. The guess is exact
+  // once the frees older than the allocation have left X3, so every such
+  // read falls within four cycles of the allocation moving in.
+  localparam int unsigned WASTE_BOUND = 7;
+  localparam int unsigned WASTE_AGE = 4;
+
+  logic       behind_alloc_r;
+  logic       wasted_read;
+  logic [3:0] wasted_r;
+  logic [3:0] alloc_age_r;
+
+  assign wasted_read = ahead_r.valid && behind_alloc_r && !o_alloc_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      behind_alloc_r <= 1'b0;
+      wasted_r       <= '0;
+      alloc_age_r    <= '0;
+    end else begin
+      behind_alloc_r <= next_valid && !next_free;
+      if (o_op_pop && !head_free) begin
+        wasted_r    <= '0;
+        alloc_age_r <= 4'd1;
+      end else begin
+        if (wasted_read && (wasted_r != '1)) begin
+          wasted_r <= wasted_r + 1'b1;
+        end
+        if (alloc_age_r != '1) begin
+          alloc_age_r <= alloc_age_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_wasted_reads_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) wasted_r <= 4'(WASTE_BOUND));
+
+  a_wasted_reads_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      wasted_read |-> slot_alloc && (alloc_age_r <= 4'(WASTE_AGE)));
 
   stocked_is_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stocked == stocked_ref);
@@ -871,7 +1156,7 @@ module tkv_issue
       i_merge.valid && alloc_valid_r |-> (i_merge.order > alloc_source_r));
 
   no_fire_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !ahead.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_op_pop && !ahead_r.valid);
 
   // Progress of the slot
   // Once the initializer, the maps and the queues let the slot go, only

@@ -8,15 +8,11 @@ module tkv_issue_fv
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic                      i_clear,
-    input logic                      i_op_valid,
-    input op_t                       i_op,
+    input logic                      i_push,
+    input op_t                       i_push_op,
     input qcount_t   [MAX_ORDER-1:0] i_queue_count,
     input logic      [MAX_ORDER-1:0] i_map_busy,
     input logic      [MAX_ORDER-1:0] i_short,
-    input logic                      i_op_next_valid,
-    input op_t                       i_op_next,
-    input logic                      i_push_free,
-    input op_t                       i_push_op,
     input logic      [MAX_ORDER-1:0] i_busy_soon,
     input logic      [MAX_ORDER-1:0] i_refill,
     input init_blk_t                 i_init_blk,
@@ -27,13 +23,20 @@ module tkv_issue_fv
   localparam int unsigned TOP_ORDER = MAX_ORDER - 1;
   localparam int unsigned FREE_STAGES = 3;
   localparam int unsigned BUBBLE_CYCLES = 3;
+  localparam int unsigned QUEUE_DEPTH = 3;
 
   // Waits that end on their own: frees ahead of an allocation leave X3 after
-  // FREE_STAGES cycles, and a walker bubble lasts BUBBLE_CYCLES cycles before
-  // the free's early read
+  // FREE_STAGES cycles, and a walker bubble holds the early read of a free
+  // for BUBBLE_CYCLES decisions, one cycle before the read reaches the maps.
+  // A busy flag that rises under the read that starts a bubble can add one.
   localparam int unsigned ALLOC_BOUND = FREE_STAGES;
   localparam int unsigned FREE_BOUND = BUBBLE_CYCLES;
 
+  logic                        op_valid;
+  op_t                         op_head;
+  logic                        op_next_valid;
+  op_t                         op_next;
+  logic                        push_free;
   logic                        op_pop;
   logic                        alloc_fire;
   logic                        free_fire;
@@ -51,33 +54,33 @@ module tkv_issue_fv
       .NUM_PAGES(NUM_PAGES),
       .MAX_ORDER(MAX_ORDER)
   ) u_issue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (i_clear),
-      .i_op_valid   (i_op_valid),
-      .i_op         (i_op),
-      .o_op_pop     (op_pop),
-      .i_op_next_valid(i_op_next_valid),
-      .i_op_next    (i_op_next),
-      .i_push_free  (i_push_free),
-      .i_push_op    (i_push_op),
-      .i_queue_count(i_queue_count),
-      .i_map_busy   (i_map_busy),
-      .i_short      (i_short),
-      .i_busy_soon  (i_busy_soon),
-      .i_refill     (i_refill),
-      .i_init_blk   (i_init_blk),
-      .i_merge      (merge),
-      .o_alloc_fire (alloc_fire),
-      .o_free_fire  (free_fire),
-      .o_fire_op    (fire_op),
-      .o_fire_plan  (fire_plan),
-      .o_ahead_map  (ahead_map),
-      .o_ahead_table(ahead),
-      .o_room       (room),
-      .o_stocked    (stocked),
-      .o_free_count (free_count),
-      .o_idle       (idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_op_valid     (op_valid),
+      .i_op           (op_head),
+      .o_op_pop       (op_pop),
+      .i_op_next_valid(op_next_valid),
+      .i_op_next      (op_next),
+      .i_push_free    (push_free),
+      .i_push_op      (i_push_op),
+      .i_queue_count  (i_queue_count),
+      .i_map_busy     (i_map_busy),
+      .i_short        (i_short),
+      .i_busy_soon    (i_busy_soon),
+      .i_refill       (i_refill),
+      .i_init_blk     (i_init_blk),
+      .i_merge        (merge),
+      .o_alloc_fire   (alloc_fire),
+      .o_free_fire    (free_fire),
+      .o_fire_op      (fire_op),
+      .o_fire_plan    (fire_plan),
+      .o_ahead_map    (ahead_map),
+      .o_ahead_table  (ahead),
+      .o_room         (room),
+      .o_stocked      (stocked),
+      .o_free_count   (free_count),
+      .o_idle         (idle)
   );
 
   // Reset in the first cycle
@@ -91,22 +94,48 @@ module tkv_issue_fv
     if (!started_r) assume (!i_rst_n);
   end
 
+  // Issue queue
+  //
+  // A short shift queue stands for the front end's FIFO. It gives the head,
+  // the entry behind it and the FREE pushed in this cycle, as the front end
+  // does.
+  op_t  [QUEUE_DEPTH-1:0] queue_r;
+  logic [            1:0] queue_count_r;
+
+  assign op_valid = (queue_count_r != '0);
+  assign op_head = queue_r[0];
+  assign op_next_valid = (queue_count_r >= 2'd2);
+  assign op_next = queue_r[1];
+  assign push_free = i_push && (i_push_op.op == OP_FREE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+    end else begin
+      queue_count_r <= queue_count_r + 2'(i_push) - 2'(op_pop);
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      logic [1:0] slot;
+      slot = op_pop ? 2'(e + 1) : 2'(e);
+      if (i_push && (slot == queue_count_r)) begin
+        queue_r[e] <= i_push_op;
+      end else if (op_pop && (e < QUEUE_DEPTH - 1)) begin
+        queue_r[e] <= queue_r[e+1];
+      end
+    end
+  end
+
   // Frees in X1 to X3, as the coalescing engine sees them
   logic   [FREE_STAGES-1:0] free_stage_r;
   order_t [FREE_STAGES-1:0] free_order_r;
-  logic                     head_held_r;
-  op_t                      head_op_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_stage_r <= '0;
-      head_held_r  <= 1'b0;
     end else begin
       free_stage_r <= {free_stage_r[FREE_STAGES-2:0], free_fire};
-      head_held_r  <= i_op_valid && !op_pop;
     end
     free_order_r <= {free_order_r[FREE_STAGES-2:0], fire_op.order};
-    head_op_r    <= i_op;
   end
 
   // The merge of the free in X3 comes from the engine, with masks decoded
@@ -122,31 +151,48 @@ module tkv_issue_fv
     end
   end
 
-  // The front end's issue queue holds its head until the pop and filters
-  // every decode error. The initializer runs and clears alone.
+  // A map promises with a low busy-soon flag that its busy flag stays low in
+  // the next two cycles
+  logic [MAX_ORDER-1:0] soon_1_r;
+  logic [MAX_ORDER-1:0] soon_2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soon_1_r <= '0;
+      soon_2_r <= '0;
+    end else begin
+      soon_1_r <= ~i_busy_soon;
+      soon_2_r <= soon_1_r;
+    end
+  end
+
+  // The front end pushes only what its decoder passes, never into a full
+  // queue, and nothing while the initializer runs or clears
   always_comb begin
     if (i_rst_n) begin
-      if (head_held_r) assume (i_op_valid && (i_op == head_op_r));
-      if (i_op_valid) begin
-        assume (i_op.op != OP_RSVD);
-        assume (i_op.order <= order_t'(TOP_ORDER));
-        if (i_op.op == OP_ALLOC) assume (i_op.count == count_t'(1));
-        if (i_op.op == OP_BATCH)
-          assume ((i_op.count != '0) && (i_op.count <= count_t'(TKV_BATCH_MAX)));
-        if (i_op.op == OP_FREE) begin
-          assume (32'(i_op.page) < NUM_PAGES);
-          assume ((i_op.page & ((page_t'(1) << i_op.order) - page_t'(1))) == '0);
+      if (queue_count_r == 2'(QUEUE_DEPTH)) assume (!i_push);
+      if (i_push) begin
+        assume (i_push_op.op != OP_RSVD);
+        assume (i_push_op.order <= order_t'(TOP_ORDER));
+        if (i_push_op.op == OP_ALLOC) assume (i_push_op.count == count_t'(1));
+        if (i_push_op.op == OP_BATCH)
+          assume ((i_push_op.count != '0) && (i_push_op.count <= count_t'(TKV_BATCH_MAX)));
+        if (i_push_op.op == OP_FREE) begin
+          assume (32'(i_push_op.page) < NUM_PAGES);
+          assume ((i_push_op.page & ((page_t'(1) << i_push_op.order) - page_t'(1))) == '0);
         end
       end
       if (i_merge_pass)
         assume ((i_merge_depth >= merge.order) && (i_merge_depth <= order_t'(TOP_ORDER)));
-      if (i_clear || i_init_blk.valid) assume (!i_op_valid && idle);
+      if (i_clear || i_init_blk.valid) assume (!op_valid && !i_push && idle && !u_issue.slot_valid_r);
       if (i_init_blk.valid) begin
         assume (i_init_blk.order <= order_t'(TOP_ORDER));
         assume (32'(i_init_blk.block) < (NUM_PAGES >> i_init_blk.order));
       end
       for (int m = 0; m < MAX_ORDER; m++) begin
         assume (i_queue_count[m] <= qcount_t'(TKV_QUEUE_DEPTH));
+        if (i_refill[m]) assume (i_queue_count[m] < qcount_t'(TKV_QUEUE_DEPTH));
+        if (soon_1_r[m] || soon_2_r[m]) assume (!i_map_busy[m]);
       end
     end
   end
