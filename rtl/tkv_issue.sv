@@ -1162,9 +1162,10 @@ module tkv_issue
   // Once the initializer, the maps and the queues let the slot go, only
   // frees ahead of an allocation hold it, until they leave X3, and only a
   // walker bubble holds a free, until its early read. The bounds count the
-  // cycles that the slot waits while clear.
+  // cycles that the slot waits while clear. A free whose own read started
+  // the bubble and was lost to a busy flag waits one cycle more.
   localparam int unsigned ALLOC_BOUND = FREE_STAGES;
-  localparam int unsigned FREE_BOUND = BUBBLE_CYCLES;
+  localparam int unsigned FREE_BOUND = BUBBLE_CYCLES + 1;
   localparam int unsigned WAIT_W = $clog2(FREE_STAGES + BUBBLE_CYCLES + 2);
 
   logic [WAIT_W-1:0] alloc_wait_r;

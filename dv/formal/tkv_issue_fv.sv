@@ -27,10 +27,12 @@ module tkv_issue_fv
 
   // Waits that end on their own: frees ahead of an allocation leave X3 after
   // FREE_STAGES cycles, and a walker bubble holds the early read of a free
-  // for BUBBLE_CYCLES decisions, one cycle before the read reaches the maps.
-  // A busy flag that rises under the read that starts a bubble can add one.
+  // for BUBBLE_CYCLES decisions. The read that starts a bubble can be the
+  // free's own, lost to a busy flag that rises in the cycle of its fire, and
+  // the decision then waits out the whole bubble once the flag falls. That
+  // costs one cycle more than a bubble that starts while the free is behind.
   localparam int unsigned ALLOC_BOUND = FREE_STAGES;
-  localparam int unsigned FREE_BOUND = BUBBLE_CYCLES;
+  localparam int unsigned FREE_BOUND = BUBBLE_CYCLES + 1;
 
   logic                        op_valid;
   op_t                         op_head;
