@@ -186,7 +186,8 @@ module tkv_issue_fv
       end
       if (i_merge_pass)
         assume ((i_merge_depth >= merge.order) && (i_merge_depth <= order_t'(TOP_ORDER)));
-      if (i_clear || i_init_blk.valid) assume (!op_valid && !i_push && idle && !u_issue.slot_valid_r);
+      if (i_clear || i_init_blk.valid)
+        assume (!op_valid && !i_push && idle && !u_issue.slot_valid_r);
       if (i_init_blk.valid) begin
         assume (i_init_blk.order <= order_t'(TOP_ORDER));
         assume (32'(i_init_blk.block) < (NUM_PAGES >> i_init_blk.order));
