@@ -62,8 +62,8 @@ ci: lint test elab coverage formal mutants
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_PROOFS := split_plan free_queue rsp_slots order_table frontend_order frontend_claim \
-  frontend_fair issue
-FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2
+  frontend_fair issue top_own
+FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2 yosys-abc
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
