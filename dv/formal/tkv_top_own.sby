@@ -3,13 +3,13 @@
 #
 # Reset is low in cycle 0. The first 66 cycles are simulated by Yosys from
 # unknown values and unknown inputs, and the proof starts from the state they
-# leave. That state is exact wherever the simulation gave a known value, and
+# leave. That state is exact wherever the simulation gave a known value and
 # free wherever it gave X, so every trace from reset passes through it. The
 # simulation checks the harness assertions, which include that no micro-op
-# reaches a map or the table before cycle 67, so the tracked page is not yet
-# needed there. The RAM clear ends at cycle 66 and the walk starts at 69.
+# reaches a map or the table from cycle 8 to 66, so the tracked page is not
+# needed there. The RAM clear ends in cycle 66 and the walk starts in 69.
 #
-# The initializer then emits five blocks and jumps twice, so INIT_DONE rises
+# The initializer emits five blocks and jumps twice, so INIT_DONE rises
 # C + 2 * (B + J) + 17 = 64 + 14 + 17 = 95 cycles after the first cycle with
 # reset high, in cycle 96 (cycle 89 before the reset input was registered).
 # The harness fails if it rises later. One request may be presented up to
@@ -17,7 +17,9 @@
 # ownership changes end before its response, which the interface bounds at
 # 20 cycles for an allocation and 16 for a free, so the rules are checked for
 # 22 cycles from the rise of INIT_DONE. Depth 52 reaches cycle 117, the last
-# of them. A second request in the window took bmc3 past the time-out.
+# of them, and the steps after the window check nothing. Request pages keep
+# bits 5:0, 12 and 31, because with every page bit free the same proof ran
+# past the time-out. A second request in the window also ran past it.
 [options]
 timeout 600
 mode bmc

@@ -47,6 +47,14 @@ module tkv_top_own_fv
   logic                                      pslverr;
   logic                                      irq;
 
+  // Request pages keep bits 5:0, 12 and 31 only. The free pool lies in the
+  // first leaf word, and the other two bits give pages past the pool and past
+  // the page field. A free of any other page would hit a reserved page in
+  // another word of the order table, which is left out to keep the solver fast.
+  logic [TKV_REQ_PAGE_W-1:0]                 req_page;
+
+  assign req_page = {i_req_page[31], 18'd0, i_req_page[12], 6'd0, i_req_page[5:0]};
+
   tkv_top #(
       .NUM_PAGES  (NUM_PAGES),
       .MAX_ORDER  (MAX_ORDER),
@@ -65,7 +73,7 @@ module tkv_top_own_fv
       .i_req_op    (i_req_op),
       .i_req_order (i_req_order),
       .i_req_count (i_req_count),
-      .i_req_page  (i_req_page),
+      .i_req_page  (req_page),
       .o_rsp_valid (rsp_valid),
       .i_rsp_ready (i_rsp_ready),
       .o_rsp_tag   (rsp_tag),
