@@ -179,6 +179,7 @@ module tkv_top_own_fv
   logic                                          init_clear;
   logic                                          init_done;
   logic     [MAX_ORDER-1:0]                      staged;
+  logic     [MAX_ORDER-1:0]                      refilled;
 
   assign map_upd      = u_top.map_upd;
   assign pop_n        = u_top.pop_n;
@@ -209,6 +210,14 @@ module tkv_top_own_fv
     assign stage_match = covers(stage_block, m);
     assign staged[m] = stage_match && (u_top.g_map[m].u_map.stage_r != 0)
         && u_top.g_map[m].u_map.stage_bits_r[position];
+
+    // Block on its way from staging to the queue
+    block_t refill_block;
+    logic   refill_match;
+
+    assign refill_block = block_t'(u_top.g_map[m].u_map.refill_block_r);
+    assign refill_match = covers(refill_block, m);
+    assign refilled[m] = refill_match && u_top.g_map[m].u_map.refill_valid_r;
   end
 
   // Tracked page in this cycle's micro-ops and in the queues
@@ -244,6 +253,8 @@ module tkv_top_own_fv
       end
       held_twice[m] = held_twice[m] || (held[m] && staged[m]);
       held[m] = held[m] || staged[m];
+      held_twice[m] = held_twice[m] || (held[m] && refilled[m]);
+      held[m] = held[m] || refilled[m];
     end
 
     insert_order = '0;
