@@ -631,13 +631,17 @@ module tkv_top
   end
 
   // Exclusive ownership of every page
-  // We follow every page through the micro-ops at the map and table ports.
-  // A page is free from its insert to its pop or remove, live from its mark
-  // to the passed check of its block, and neither in between. A free block
-  // may only land on pages that are neither free nor live, unless a remove
-  // or pop of the same cycle takes them out first, as in a merge or a split
-  // tail, and a mark only on pages in between.
+  // We follow every page through the micro-ops at the map and table ports,
+  // together with the order of the block that holds it. A page is free from
+  // its insert to its pop or remove, live from its mark to the passed check of
+  // its block, and neither in between. A free block may only land on pages
+  // that are neither free nor live, unless a remove or pop of the same cycle
+  // takes them out at their own order first, as in a merge or a split tail,
+  // and a mark only on pages in between. A pop, remove or passed check must
+  // find its block at its own order, and every block in a queue, a staging
+  // register or a refill register must be free at the order of its map.
   localparam int unsigned OWN_PAGE_W = $clog2(NUM_PAGES);
+  localparam int unsigned OWN_INSERTS = 2 * MAX_ORDER;
 
   typedef enum logic [1:0] {
     OWN_NONE = 2'd0,
@@ -646,6 +650,7 @@ module tkv_top
   } own_e;
 
   own_e   own_r           [NUM_PAGES];
+  order_t own_order_r     [NUM_PAGES];
   check_t own_check_r;
   logic   own_overlap_r;
   logic   own_free_live_r;
@@ -655,22 +660,81 @@ module tkv_top
     return OWN_PAGE_W'((32'(block) << m) + 32'(q));
   endfunction
 
-  function automatic logic own_taken_now(logic [OWN_PAGE_W-1:0] page);
+  // Pop or remove of the page at the given order in this cycle
+  function automatic logic own_taken_now(logic [OWN_PAGE_W-1:0] page, order_t order);
     logic taken;
     taken = 1'b0;
     for (int m = 0; m < MAX_ORDER; m++) begin
-      if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)
-          && ((page >> m) == OWN_PAGE_W'(map_upd[m].block))) begin
-        taken = 1'b1;
-      end
-      for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
-        if ((count_t'(i) < pop_n[m]) && ((page >> m) == OWN_PAGE_W'(queue_block[m][i]))) begin
+      if (order_t'(m) == order) begin
+        if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)
+            && ((page >> m) == OWN_PAGE_W'(map_upd[m].block))) begin
           taken = 1'b1;
+        end
+        for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
+          if ((count_t'(i) < pop_n[m]) && ((page >> m) == OWN_PAGE_W'(queue_block[m][i]))) begin
+            taken = 1'b1;
+          end
         end
       end
     end
     return taken;
   endfunction
+
+  function automatic logic own_apart(order_t order_a, block_t block_a, order_t order_b,
+                                     block_t block_b);
+    int unsigned first_a;
+    int unsigned first_b;
+    first_a = 32'(own_page(block_a, int'(order_a), 0));
+    first_b = 32'(own_page(block_b, int'(order_b), 0));
+    return (first_a + (32'd1 << order_a) <= first_b) || (first_b + (32'd1 << order_b) <= first_a);
+  endfunction
+
+  // Blocks that land in one cycle
+  // The per-page update below sees only the state before the cycle, so two
+  // inserts, two marks or an insert and a mark on one page in the same cycle
+  // are compared here.
+  logic   [OWN_INSERTS-1:0] own_ins_valid;
+  order_t [OWN_INSERTS-1:0] own_ins_order;
+  block_t [OWN_INSERTS-1:0] own_ins_block;
+  logic                     own_land_overlap;
+
+  always_comb begin
+    for (int m = 0; m < MAX_ORDER; m++) begin
+      own_ins_valid[2*m]   = map_upd[m].valid && (map_upd[m].kind == UPD_INSERT);
+      own_ins_order[2*m]   = order_t'(m);
+      own_ins_block[2*m]   = map_upd[m].block;
+      own_ins_valid[2*m+1] = tail_valid[m];
+      own_ins_order[2*m+1] = order_t'(m);
+      own_ins_block[2*m+1] = tail_block[m];
+    end
+
+    own_land_overlap = 1'b0;
+    for (int a = 0; a < OWN_INSERTS; a++) begin
+      for (int b = a + 1; b < OWN_INSERTS; b++) begin
+        if (own_ins_valid[a] && own_ins_valid[b] && !own_apart(
+                own_ins_order[a], own_ins_block[a], own_ins_order[b], own_ins_block[b]
+            )) begin
+          own_land_overlap = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < TKV_BATCH_MAX; i++) begin
+      if (mark.valid && mark.mask[i]) begin
+        for (int j = i + 1; j < TKV_BATCH_MAX; j++) begin
+          if (mark.mask[j] && (OWN_PAGE_W'(mark.block[j]) == OWN_PAGE_W'(mark.block[i]))) begin
+            own_land_overlap = 1'b1;
+          end
+        end
+        for (int a = 0; a < OWN_INSERTS; a++) begin
+          if (own_ins_valid[a] && !own_apart(
+                  mark.order, mark.block[i], own_ins_order[a], own_ins_block[a]
+              )) begin
+            own_land_overlap = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     own_overlap_r   <= 1'b0;
@@ -691,14 +755,20 @@ module tkv_top
       for (int m = 0; m < MAX_ORDER; m++) begin
         if (map_upd[m].valid && (map_upd[m].kind == UPD_REMOVE)) begin
           for (int q = 0; q < (1 << m); q++) begin
-            if (own_r[own_page(map_upd[m].block, m, q)] != OWN_FREE) own_lost_r <= 1'b1;
+            if ((own_r[own_page(map_upd[m].block, m, q)] != OWN_FREE)
+                || (own_order_r[own_page(map_upd[m].block, m, q)] != order_t'(m))) begin
+              own_lost_r <= 1'b1;
+            end
             own_r[own_page(map_upd[m].block, m, q)] <= OWN_NONE;
           end
         end
         for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
           if (count_t'(i) < pop_n[m]) begin
             for (int q = 0; q < (1 << m); q++) begin
-              if (own_r[own_page(queue_block[m][i], m, q)] != OWN_FREE) own_lost_r <= 1'b1;
+              if ((own_r[own_page(queue_block[m][i], m, q)] != OWN_FREE)
+                  || (own_order_r[own_page(queue_block[m][i], m, q)] != order_t'(m))) begin
+                own_lost_r <= 1'b1;
+              end
               own_r[own_page(queue_block[m][i], m, q)] <= OWN_NONE;
             end
           end
@@ -708,35 +778,32 @@ module tkv_top
       // Passed checks
       if (own_check_r.valid && (check_status == ST_OK)) begin
         for (int q = 0; q < (1 << own_check_r.order); q++) begin
-          if (own_r[own_page(own_check_r.page, 0, q)] != OWN_LIVE) own_lost_r <= 1'b1;
+          if ((own_r[own_page(own_check_r.page, 0, q)] != OWN_LIVE)
+              || (own_order_r[own_page(own_check_r.page, 0, q)] != own_check_r.order)) begin
+            own_lost_r <= 1'b1;
+          end
           own_r[own_page(own_check_r.page, 0, q)] <= OWN_NONE;
         end
       end
 
       // Inserts, split tails included
-      for (int m = 0; m < MAX_ORDER; m++) begin
-        if (map_upd[m].valid && (map_upd[m].kind == UPD_INSERT)) begin
-          for (int q = 0; q < (1 << m); q++) begin
-            case (own_r[own_page(map_upd[m].block, m, q)])
+      for (int a = 0; a < OWN_INSERTS; a++) begin
+        if (own_ins_valid[a]) begin
+          for (int q = 0; q < (1 << own_ins_order[a]); q++) begin
+            case (own_r[own_page(own_ins_block[a], int'(own_ins_order[a]), q)])
               OWN_LIVE: own_free_live_r <= 1'b1;
               OWN_FREE: begin
-                if (!own_taken_now(own_page(map_upd[m].block, m, q))) own_overlap_r <= 1'b1;
+                if (!own_taken_now(
+                        own_page(own_ins_block[a], int'(own_ins_order[a]), q),
+                        own_order_r[own_page(own_ins_block[a], int'(own_ins_order[a]), q)]
+                    )) begin
+                  own_overlap_r <= 1'b1;
+                end
               end
               default: ;
             endcase
-            own_r[own_page(map_upd[m].block, m, q)] <= OWN_FREE;
-          end
-        end
-        if (tail_valid[m]) begin
-          for (int q = 0; q < (1 << m); q++) begin
-            case (own_r[own_page(tail_block[m], m, q)])
-              OWN_LIVE: own_free_live_r <= 1'b1;
-              OWN_FREE: begin
-                if (!own_taken_now(own_page(tail_block[m], m, q))) own_overlap_r <= 1'b1;
-              end
-              default: ;
-            endcase
-            own_r[own_page(tail_block[m], m, q)] <= OWN_FREE;
+            own_r[own_page(own_ins_block[a], int'(own_ins_order[a]), q)] <= OWN_FREE;
+            own_order_r[own_page(own_ins_block[a], int'(own_ins_order[a]), q)] <= own_ins_order[a];
           end
         end
       end
@@ -749,15 +816,64 @@ module tkv_top
               own_free_live_r <= 1'b1;
             end
             own_r[own_page(mark.block[i], int'(mark.order), q)] <= OWN_LIVE;
+            own_order_r[own_page(mark.block[i], int'(mark.order), q)] <= mark.order;
           end
         end
       end
     end
   end
 
+  // Queued and staged blocks
+  // The first page of a block stands for the whole block, because the
+  // checks above flag any block that lands on part of another.
+  logic [MAX_ORDER-1:0] own_misplaced;
+
+  for (genvar m = 0; m < MAX_ORDER; m++) begin : g_own_place
+    always_comb begin
+      own_misplaced[m] = 1'b0;
+      for (int i = 0; i < TKV_QUEUE_DEPTH; i++) begin
+        if ((qcount_t'(i) < queue_count[m])
+            && ((own_r[own_page(queue_block[m][i], m, 0)] != OWN_FREE)
+                || (own_order_r[own_page(queue_block[m][i], m, 0)] != order_t'(m)))) begin
+          own_misplaced[m] = 1'b1;
+        end
+      end
+      if (32'(g_map[m].u_map.stage_r) != 0) begin
+        for (int b = 0; b < TKV_WORD_W; b++) begin
+          if (g_map[m].u_map.stage_bits_r[b]) begin
+            if ((own_r[own_page(block_t'((32'(g_map[m].u_map.stage_word_r) << TKV_WORD_BITS_W)
+                    | 32'(b)), m, 0)] != OWN_FREE) || (own_order_r[own_page(
+                    block_t'((32'(g_map[m].u_map.stage_word_r) << TKV_WORD_BITS_W) | 32'(b)), m, 0
+                )] != order_t'(m))) begin
+              own_misplaced[m] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    a_held_blocks_free :
+    assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_misplaced[m])
+    else $error("queued or staged block of order %0d that is not free at that order", m);
+  end
+
+  for (genvar m = 0; m < MAX_ORDER; m++) begin : g_own_refill
+    a_refill_block_free :
+    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+        g_map[m].u_map.refill_valid_r |->
+            (own_r[own_page(block_t'(g_map[m].u_map.refill_block_r), m, 0)] == OWN_FREE)
+            && (own_order_r[own_page(block_t'(g_map[m].u_map.refill_block_r), m, 0)]
+                == order_t'(m)))
+    else $error("refill block of order %0d that is not free at that order", m);
+  end
+
   a_free_blocks_apart :
   assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_overlap_r)
   else $error("free block inserted over a free page");
+
+  a_blocks_land_apart :
+  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_land_overlap)
+  else $error("two blocks inserted or marked on one page in the same cycle");
 
   a_free_not_live :
   assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_free_live_r)
@@ -765,7 +881,7 @@ module tkv_top
 
   a_owned_on_release :
   assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_lost_r)
-  else $error("pop, remove or passed check of a page not held that way");
+  else $error("pop, remove or passed check of a page not held that way at its order");
 `endif
 
 endmodule
