@@ -113,8 +113,16 @@ frontend_fair          From the cycle after a stream presents an        bounded,
                        of other streams are accepted before it, in
                        both forms described below
 issue                  An allocation in the slot fires within 3         full, induction
-                       cycles and a free within 3 cycles once the       (depth 10)
+                       cycles and a free within 4 cycles once the       (depth 10)
                        initializer, the maps and the queues let it go
+top_own                One tracked page is never in two free blocks     bounded, 66
+                       or free and live at once, never on a reserved    simulated cycles
+                       page, taken or released only at the order that   and 52 steps
+                       holds it, and held by queues, staging and
+                       refill registers only at its free order. The
+                       pool is exactly the maximal blocks when
+                       INIT_DONE rises. Through initialization and
+                       one request
 =====================  ===============================================  ==================
 
 The slot ring runs at three slots with narrow pages and tags, and the order
@@ -164,7 +172,10 @@ that stream, which could then be passed NUM_STREAMS times. The front end now
 puts the turn pointer back when ``i_accept_en`` drops a grant (review row
 U7).
 
-The issue harness runs at MAX_ORDER 4. The queue head holds until it is
+The issue harness runs at MAX_ORDER 4. The issue queue is modelled as a
+three-entry queue fed by the pushed request, which also drives the entry
+behind the head, and a low ``i_busy_soon`` keeps ``o_busy`` low for two
+cycles. The queue head holds until it is
 popped and passes the front end's decode, a merge comes only in X3 of a fired
 free with masks decoded from its order and depth, clears and initializer
 blocks come only while the unit is idle with no head, and queue counts stay
@@ -207,15 +218,29 @@ frontend_fair   38 s
 issue           7 s
 ==============  ==========
 
-Exclusive ownership across the free maps and the order table
-(``a_free_blocks_apart``, ``a_free_not_live`` and ``a_owned_on_release`` in
-``tkv_top``) is still checked only by those assertions in simulation. The
-smallest top level takes 1,124 cycles to initialize, far beyond a bounded
-proof from reset, and no harness of the maps, table and engines started
-empty has been written. Such a harness cannot be much smaller, because the
-free map takes no fewer than 4,096 pages, so its order-0 leaf RAM alone holds
-64 words that a clear must write before any traffic, and an induction would
-need invariants over the contents of every level RAM.
+The ownership proof (``top_own``) runs the whole ``tkv_top`` at 4,096
+pages, MAX_ORDER 4 and one stream, with the ranges (5, 2) and (24, 4072), so
+the pool is five blocks and initialization takes 64 + 2 * 7 + 17 = 95
+cycles. Yosys simulates the first 66 cycles from unknown registers, which
+covers the RAM clear, and the BMC starts from the state they leave with
+every unknown bit free. The harness follows one tracked page through the
+micro-ops at the map and table ports and checks the rules of the table
+above from cycle 8 until 22 cycles after INIT_DONE rises, which covers the
+longest response bound of the one request it allows. The request may come
+at any time up to INIT_DONE, and its page keeps only bits 5 to 0, 12 and
+31. A split tail with its low bit cleared, planted in a scratch copy, fails
+at step 27.
+
+The proof covers much less than traffic. With a single request nothing is
+allocated before it, so no FREE passes, and merges, probes, order-table
+clears and hazards between operations are never reached. With at most two
+free blocks per order everything stays in the queues, so the bitmaps,
+walker, pending buffers and refill registers never hold a block. Two
+requests reached step 42 in 12.5 minutes, and one request with every page
+bit free timed out at step 42 of 52. Ownership under traffic is checked by
+``a_free_blocks_apart``, ``a_free_not_live``, ``a_owned_on_release``,
+``a_blocks_land_apart``, ``a_held_blocks_free`` and ``a_refill_block_free``
+in ``tkv_top`` in every simulation.
 
 Mutants
 -------
