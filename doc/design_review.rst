@@ -21,6 +21,14 @@ case.
   staged bank reads with early reads, and the fixes of the third review that
   had not been reviewed on their own (free claims and holds, walker bubble,
   repeat grant, mark buffer reserve). Rows U1 to U5.
+- The fifth review read the rework for placed timing before its RTL was
+  written: the reset pipeline, the registered busy and idle flags, the early
+  read decided two cycles ahead of its probe, the plan refresh copies and the
+  refill register. Rows V1 to V4. It also worked a reset and a REINIT in the
+  cycle of an acceptance and during the rebuild, an early read meeting a
+  walker take and a pending write, a refill racing inserts and removes below
+  its word, back-to-back frees and the chain build's free bound, and found
+  them covered.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -446,3 +454,64 @@ Fourth review
      - ``test_port_reinit_behind_requests`` on the chain and mid builds, the
        proof ``formal-frontend_fair``, and ``a_fair_acceptance`` in every
        simulation
+
+Fifth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - With the reset registered, the front end runs for two cycles after the
+       first edge with ``i_rst_n`` low. A request with a bad operation code
+       accepted at that edge has its response written at acceptance, so it
+       could be taken at the next edge, and a second one accepted then at the
+       edge after. The plan said that no request accepted at or after the
+       first low edge is ever answered.
+     - Medium
+     - ``tkv_top`` ANDs ``o_req_ready`` and ``o_rsp_valid`` with the
+       registered reset and the front end's own copy, so the ports accept
+       nothing and show no response from the cycle after the first low edge.
+       The interface says so.
+     - ``test_reset_on_decode_error``
+   * - V2
+     - A reset of one edge resets the logic at one edge only, two edges
+       later. ``STATUS.INIT_BUSY`` keeps its old value in the first cycles
+       with ``i_rst_n`` high, so "reads 1 for exactly C + 2(B+J) + 17 cycles
+       after the first cycle with ``i_rst_n`` high" was two cycles too long
+       for it.
+     - Medium
+     - The interface gives the cycle in which ``INIT_BUSY`` falls, counted
+       from the first cycle with ``i_rst_n`` high, and the cycle from which
+       it reads 1, counted from the first low edge.
+     - ``test_reset_lengths_init_time`` (resets of one, two and three
+       cycles)
+   * - V3
+     - With a registered front-end idle flag, an APB read of STATUS whose
+       setup phase falls in the cycle after an acceptance returned IDLE = 1
+       while the request waited. The initializer, which sees the idle flags
+       two cycles late, started a REINIT's rebuild two cycles later than the
+       interface's ``W`` gave whenever the engine had been busy just before.
+     - Medium
+     - The front end's ``o_idle`` is a register of its next-cycle value, so
+       STATUS.IDLE reads exactly as before, and ``tkv_top`` delays it once for
+       the engine's AND. The interface defines ``W`` with the two-cycle lag.
+     - ``test_status_idle_after_acceptance``,
+       ``test_reinit_with_alloc_in_write_cycle``
+   * - V4
+     - A FREE queued right behind an allocation that waits inside the slot
+       for a refill (a lone stream, FREE F0 whose insert pushes the last entry
+       of a full, stocked queue out, an ALLOC on the repeat grant, FREE F1 two
+       cycles later) has the allocation's latency, and the refill register
+       adds one cycle to both. The plan's budget said that no free is
+       delayed.
+     - Medium
+     - No change in the design. The budget says so, and at MAX_ORDER 4 the
+       case is measured against the free bound of 16.
+     - ``test_free_behind_refill_wait``
