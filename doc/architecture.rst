@@ -293,9 +293,11 @@ named block, with ``(* keep *)`` on the process. A scratch run of Yosys with
 four separate processes with ``(* keep *)`` as four flops, and merged four
 without it into one. A single process that loads a vector of copies is merged
 bit by bit even with the attribute, so every copy needs its own process. The
-flow maps flops one for one after that and OpenROAD does not merge them. The
-check in the build is a count of the copies in the flow's netlist
-(``1_synth.v`` of ``make gls``), which must hold every copy by name.
+flow maps flops one for one after that and OpenROAD does not merge them.
+``make gls`` checks the flow's netlist (``1_2_yosys.v``) with
+``syn/check_copies.py`` before it simulates it: every copy must be a flop of
+its own, the D pin of ``rst_in_r`` must be ``i_rst_n`` and that of every
+reset copy ``rst_in_r``. The small build has 65 copies.
 
 RTL simulation starts the pipeline registers low (declaration initial values,
 under ``ifndef SYNTHESIS`` only), because the concurrent assertions of every
@@ -454,9 +456,12 @@ Hazards
   still arrive and the maps clear. The idle wait covers the clear, because a
   clearing map or table is not idle.
 - A reset in the cycle of an acceptance or of any fire. The operation runs
-  for at most two more cycles and is discarded at E+2. No response can be
-  written in that time, because the shortest latency is five cycles, so no
-  response of a request accepted at E or later is ever seen.
+  for at most two more cycles and is discarded at E+2. Its response is never
+  seen, even that of a decode error, which is written at acceptance, because
+  the port gate closes ``o_rsp_valid`` from the cycle after E. The gate is
+  ``rst_in_r && rst_front_r``, because after a reset of one edge
+  ``rst_in_r`` is high again in the last cycle in which the front end still
+  runs.
 - A reset during the rebuild. The initializer is reset at E+2 with every
   unit and starts again with its clear at F+2. A block in a map's copy at
   E+2 is dropped, because the copy valids are reset by ``rst_top_r``.
@@ -614,7 +619,9 @@ X1 to X3           below ``plan_r.read_top``, or     or X2 of ``t``, at or below
 ``slot_stale_r``   Low, as it is after a refresh     Taken as low
 Rule 3, queue      ``take`` against                  Taken as met
 room               ``i_queue_count + i_refill -
-                   removed``, with one more needed
+                   removed`` less the pops of the
+                   allocation in X1, with one more
+                   needed
                    at every order that the free in
                    X2 of ``t`` probes
 Rule 4, busy map   Every map of ``slot_mask_r``      The map of its own order calm
@@ -639,8 +646,11 @@ things make the guess of "fires" wrong: the first cycle after it moved in, a
 merge of an older free that changes its registered plan, and an eviction of
 an older free that raises a busy flag. At most three frees are older than it
 and in X1 to X3 when it moves in, and no free fires while it waits. So an
-allocation costs at most seven such reads, all within four cycles of moving
-in, and none while it waits for a refill or a drain. A free that waits for a
+allocation costs at most seven such reads, and since all of them come within
+four cycles of its moving in, at most four, none while it waits for a refill
+or a drain. ``a_wasted_reads_early`` checks the four cycles and
+``a_wasted_reads_bound`` the seven in every simulation. Neither is in the
+proof, because its induction did not close. A free that waits for a
 busy map is read again only when the maps are calm, and a read of a free
 that then does not fire needs a busy flag to rise in that cycle, which takes
 an eviction of an older free. The front end's port hold is therefore not
@@ -685,9 +695,12 @@ d+6    --                             --                next fire
 
 A take proposed in ``d+4`` sees no read in ``d+4`` and no probe there (the
 fifth fire of ``d+2`` probes in ``d+3``), and in its nominal cycle ``d+6``
-no probe and no update, so it is confirmed. As before a bubble holds a free
-for at most three cycles, and a map that a held allocation waits for gets a
-take cycle in every eight.
+no probe and no update, so it is confirmed. A bubble holds a free for at
+most three decisions, and a map that a held allocation waits for gets a take
+cycle in every eight. If the fifth read was the slot free's own and a busy
+flag that rose in that cycle stopped its fire, the bubble then holds its
+read again, so that free fires four cycles after its maps are clear, one
+more than before.
 
 Registers and ports
 ^^^^^^^^^^^^^^^^^^^
@@ -699,7 +712,9 @@ Register                 Contents
 ``ahead_slot_r``         Its target. 1 for the slot's free, 0 for the head
 ``ahead_map_r[m]``       Copy for map ``m``: valid only when the order is at
                          or below ``m`` and ``m`` is below the top order, and
-                         the page. Own process with ``(* keep *)``
+                         the page bits from ``m`` up (the order field of the
+                         port reads ``m``). Own process with ``(* keep *)``.
+                         The top order's copy is a constant 0
 ``ahead_table_r``        Copy for the order table: valid, page and order. Own
                          process with ``(* keep *)``
 ``slot_ahead_r``         The slot's free was read in the cycle before. Loaded
@@ -759,7 +774,8 @@ Requirements on other units
   compare on ``i_ahead`` becomes redundant with the qualified copy and may
   stay.
 - ``tkv_free_map`` drives ``o_refill`` from ``refill_valid_r``: high in a
-  cycle in which the refill register is appended to the queue.
+  cycle in which the refill register is appended to the queue, and also in a
+  clear cycle in which the append is suppressed.
 - ``tkv_free_map`` drives ``o_busy_soon`` from a register, low in ``t``
   only if ``o_busy`` is low in ``t+1`` and ``t+2``. In ``t-1`` it is loaded
   high while a clear runs in ``t``, and otherwise with a compare against the
@@ -767,13 +783,19 @@ Requirements on other units
   estimate is the entries after the changes of ``t-1``, plus one if an update
   can arrive in ``t`` (a probe in ``t-2``), plus one if one can arrive in
   ``t+1`` (a probe in ``t-1``), less one if a read-modify-write in flight
-  with nominal cycle ``t`` is sure to start (no early read and no probe in
-  ``t-2``). At the top order, which is never probed, both update terms
+  with nominal cycle ``t`` is sure to start. That is an entry proposed two
+  cycles before and not cancelled since, because the proposal rule already
+  leaves no early read and no probe in its cycle. The compare sits in
+  ``tkv_free_pending``. At the top order, which is never probed, both update terms
   count one, which costs nothing because a run of merges to the top drains
   one entry per cycle and keeps ``o_busy`` low there. Below the top order it
   must equal the next cycle's ``o_busy`` in a cycle whose two previous cycles
   had no probe of the map and whose cycle two before had no early read,
-  because the chain build's free bound relies on it.
+  and in which no clear runs, because the chain build's free bound relies on
+  it. The promise holds because every update below the top order follows a
+  probe two cycles before. The initializer's inserts do not, but they never
+  fill the pending buffer past two entries. At the end of a clear the flag
+  stays high one cycle longer than ``o_busy``. It resets to 1.
 - The order table needs no change. Its drain proposal is blocked only by the
   early read and the check of the same cycle, which is already the exact
   rule. ``tkv_bank_ram``, ``tkv_refill_walker`` and ``tkv_mark_buffer`` see
@@ -1065,10 +1087,11 @@ Tests and proofs
 
 - ``make formal-issue``: the harness drives the new inputs (the entry behind
   the head, the accepted request, ``i_busy_soon`` and ``i_refill`` under
-  their contracts) and keeps the progress proofs. The free wait bound stays
-  three cycles of bubble once the maps are calm. The bound of seven reads
-  that nobody follows per allocation is a concurrent assertion, and it goes
-  into the proof too if the induction closes with it.
+  their contracts) and keeps the progress proofs. The issue queue is
+  modelled as a three-entry queue fed by the pushed request. The free wait
+  bound is four cycles once the maps are calm (``BUBBLE_CYCLES + 1``, see
+  the walker bubbles above). The bound on reads that nobody follows stays a
+  concurrent assertion, because the induction did not close with it.
 - New concurrent assertions in ``tkv_issue``: every fired free was read in
   the cycle before (kept), a read for the head names ``i_op`` and one for the
   slot names ``slot_op_r`` (``a_head_read_matches``, ``a_slot_read_matches``),
@@ -1183,8 +1206,10 @@ The placement rules keep their form, with the view in place of the queue:
   a tail never possible because ``rest_r`` is not zero.
 
 The walker starts only when something outside the queue is not the refill
-block (``rest_r`` above ``refill_valid_r``), and ``walk_drop`` and the room
-checks of the walker use the room of the view. While the refill register is
+block (``rest_r`` above ``refill_valid_r``). ``walk_drop`` tests
+``rest_r == refill_valid_r`` where it tested ``rest_r == 0``, and the room
+checks of the walker use the room of the view. A map is idle only with the
+refill register empty. While the refill register is
 loaded the staging is never in ``S_BACK``, because a refill block is taken only
 when the queue keeps room, and ``S_BACK`` is entered only when it fills.
 
@@ -2224,16 +2249,17 @@ orders that receive a split tail and the orders from the requested order to
 ``read_top``.
 
 A free moves into the slot in the same way, without a plan, and fires from
-there one cycle later at the earliest. It presents its early read
-(``o_ahead``) in the cycle in which it moves in, and a free that stays in
-the slot presents it again, in every cycle in which the registers show that
-it can fire next: no map from its order up shows ``o_busy`` and no walker
-bubble holds its next fire. The free moving in is held to the same test.
-``free_go`` requires ``o_ahead`` of the same free in the cycle before
-(``slot_ahead_r``). A free behind the slot presents nothing, so a map's
-walker and pending buffer keep the leaf port while the slot waits for them.
-Frees still fire back to back, because the head moves into the slot in the
-cycle in which the free ahead of it fires.
+there one cycle later at the earliest. Its early read reaches the maps and
+the order table in the cycle in which it moves in, and a free that stays in
+the slot is read again in every cycle in which it can fire next: its maps
+are calm and no walker bubble holds it. The read is decided one cycle
+earlier, in IS-2, and registered in the issue unit with one copy per map
+and one for the table (see "Early read two cycles ahead" under "Placed
+timing"). ``free_go`` requires the read of the same free in the cycle before
+(``slot_ahead_r``). A free behind an allocation that is guessed to wait is
+never read, so a map's walker and pending buffer keep the leaf port while the
+slot waits for them. Frees still fire back to back, because the head moves
+into the slot in the cycle in which the free ahead of it fires.
 
 =====================  ===================================================
 Slot register          Contents
@@ -2246,7 +2272,7 @@ Slot register          Contents
 ``slot_mask_r``        Orders the plan reads, from the order to ``read_top``
 ``slot_stale_r``       The capacity that the plan read may be stale
 ``slot_proof_r``       The plan stays current through an older merge
-``slot_ahead_r``       The slot's free presented ``o_ahead`` in the cycle
+``slot_ahead_r``       The slot's free was read at the maps in the cycle
                        before
 =====================  ===================================================
 
@@ -2269,8 +2295,9 @@ Signal                 Value
 ``o_free_fire``        ``free_go``
 ``o_fire_op``          ``slot_op_r``
 ``o_fire_plan``        ``plan_r``
-``o_ahead``            The free moving in, or the slot's free that stays,
-                       when nothing holds its fire in the next cycle
+``o_ahead_map[m]``,    Registered copies of ``ahead_r``, the read decided
+``o_ahead_table``      in the cycle before for the free that can fire in
+                       the next cycle
 =====================  ===================================================
 
 Every input of ``alloc_go`` and ``free_go`` is a register or a registered
@@ -2283,7 +2310,8 @@ removes a buddy), so the queue count meets a single compare.
 engine's X1 paths.
 
 ``make synth-unit-tkv_issue`` (default build, 1,876 ps, a quarter period on
-every port) gives these worst slacks:
+every port) gave these worst slacks on the RTL before the early read moved
+to IS-2, which has not been run again since:
 
 ==========  =========  ===============================================
 Group       WNS (ps)   Worst path
@@ -2397,18 +2425,15 @@ for that map. The front end reports the maps that the allocation holding
 the allocation turn waits for (``o_short``), and the issue unit registers
 them (``hungry_r``). A free probes a hungry map when the map's order is at or
 above the free's order and below MAX_ORDER-1. The issue unit counts the
-frees that fire while they probe a hungry map (``starve_r``), and after the
-fifth one it holds every free that probes a hungry map for the next three
-cycles (``bubble_r``). The count restarts when no map is hungry or a bubble
-runs.
-
-A free fired in cycle ``c`` probes in ``c+1``, so a bubble over the fires of
-``c`` to ``c+2`` leaves ``c+3`` free of probes in it and two cycles before.
-The bubble holds a fire by holding the free's early read one cycle before,
-so the early reads of ``c-1`` to ``c+1`` go as well and the leaf port is
-free for the take. Every map that a held allocation waits for thus gets a
-take cycle in every eight cycles at least, and a free is held by a bubble
-for at most three cycles. A free behind an allocation in the slot is held by
+early reads of frees that probe a hungry map (``starve_r``), and when a
+decision presents the fifth one it holds every free that probes a hungry map
+for the next three decisions (``bubble_r``). The count restarts when no map
+is hungry or a bubble runs. The cycle table under "Walker bubbles" of
+"Placed timing" shows the take cycle that this leaves. Every map that a held
+allocation waits for thus gets a take cycle in every eight cycles at least.
+A bubble holds a free for at most three decisions, and a free whose own read
+started the bubble while a busy flag stopped its fire waits four cycles
+after its maps are clear (``a_free_wait_bound``, ``make formal-issue``). A free behind an allocation in the slot is held by
 the slot, not by the bubble. The front end also stops accepting frees that
 reach such a map (see the front end), so the bubbles only matter for the few
 frees accepted before the allocation was held.
