@@ -902,7 +902,7 @@ module tkv_frontend
         if (known_r[s] && alloc_accepted && (passed_r[s] != '1)) begin
           passed_r[s] <= passed_r[s] + 1'b1;
         end
-        if (o_rsp_valid[s] && !i_rsp_ready[s]) begin
+        if ((o_rsp_valid[s] && !i_rsp_ready[s]) || stalled_r[s]) begin
           passed_since_stall_r[s] <= '0;
         end else if (known_r[s] && alloc_accepted && (passed_since_stall_r[s] != '1)) begin
           passed_since_stall_r[s] <= passed_since_stall_r[s] + 1'b1;
@@ -920,7 +920,9 @@ module tkv_frontend
                      !slot_starved_r[s] |-> passed_r[s] <= PASS_W'(NUM_STREAMS - 1));
 
     // The same bound as the interface states it, with the count started
-    // again after every cycle in which the stream's oldest response waits
+    // again after the cycle that takes a response left waiting. Like the
+    // first cycle of a request, that cycle accepts a grant made while the
+    // response still waited, so its acceptance is not counted.
     a_fair_since_stall :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      passed_since_stall_r[s] <= PASS_W'(NUM_STREAMS - 1));

@@ -474,9 +474,9 @@ module tkv_frontend_fv
   // Fair acceptance, from the ports: from the cycle after a stream first
   // presents an allocation, at most NUM_STREAMS-1 allocations of other
   // streams are accepted. One count exempts a stream whose oldest response
-  // waited while it had no free slot, and the other starts again after
-  // every cycle in which its oldest response waits. Both carry on across a
-  // re-run of the initializer.
+  // waited while it had no free slot, and the other starts again after the
+  // cycle that takes a response left waiting. Both carry on across a re-run
+  // of the initializer.
   logic [NUM_STREAMS-1:0][PASS_W-1:0] passed_r;
   logic [NUM_STREAMS-1:0][PASS_W-1:0] passed_since_stall_r;
   logic [NUM_STREAMS-1:0]             starved_r;
@@ -505,7 +505,7 @@ module tkv_frontend_fv
         starved_r[s]            <= 1'b0;
       end else begin
         if (held_r[s] && alloc_accepted && (passed_r[s] != '1)) passed_r[s] <= passed_r[s] + 1'b1;
-        if (rsp_valid[s] && !i_rsp_ready[s]) begin
+        if ((rsp_valid[s] && !i_rsp_ready[s]) || stalled_r[s]) begin
           passed_since_stall_r[s] <= '0;
         end else if (held_r[s] && alloc_accepted && (passed_since_stall_r[s] != '1)) begin
           passed_since_stall_r[s] <= passed_since_stall_r[s] + 1'b1;
