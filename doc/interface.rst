@@ -108,8 +108,10 @@ be seen and is not counted. A large batch therefore cannot be
 starved by smaller allocations that keep emptying the queues. Cycles in which
 the waiting stream's oldest response is valid and not taken do not count,
 because other streams must not wait for a stream that holds back its own
-responses. The count starts again once that response is taken. FREEs of other
-streams can still be accepted in that time.
+responses. The count starts again in the cycle after the one that takes that
+response. A request accepted in the cycle that takes it was granted while the
+response still waited and is not counted, like one accepted in the first
+cycle. FREEs of other streams can still be accepted in that time.
 
 The ready of a stream is registered, and the block decides it from the
 payload of the cycle before. A request that rises while another stream is
