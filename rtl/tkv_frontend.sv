@@ -571,8 +571,11 @@ module tkv_frontend
       fresh_grant[s] = fresh && alone[s] && fresh_ok[s] && slot_free[s] && queue_room &&
           i_accept_en;
 
-      repeat_grant[s] = ready_r[s] && i_accept_en && !repeat_r && alone[s] && spare_full &&
-          (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+      // The valid term changes nothing while streams keep the handshake. It
+      // stops a repeat for a stream that dropped its valid in reset, while
+      // this unit still runs, from raising a second ready.
+      repeat_grant[s] = ready_r[s] && i_req_valid[s] && i_accept_en && !repeat_r && alone[s] &&
+          spare_full && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
     end
   end
 
