@@ -242,11 +242,14 @@ Figures of the units that have finished (`make pnr-table`):
 | `tkv_issue` (`make pnr-tkv_issue`) | 15,814 | +63.1 | +74.3 | +545.9 | +35.8 | 0 | 0 |
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros) | 13,739 | +101.0 | +63.9 | +732.9 | +7.6 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
+| `tkv_regs` (`make pnr-tkv_regs`) | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
 
-Slack is in ps and every TNS is zero. The initializer, both free maps and
-the issue unit ran on RTL that is the same as this commit's outside its
-assertions, and the coalescing engine on this commit's RTL of that unit. The other units are listed in the known issues with the
-figures of their global route.
+Slack is in ps and every TNS is zero. The coalescing engine and the
+register block ran on this commit's RTL of those units. The initializer,
+both free maps and the issue unit ran on their RTL before the rework for
+placed timing, which changed all four, so their layouts must run again. The
+other units are listed in the known issues with the figures of their global
+route.
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -298,17 +301,18 @@ for each figure is named beside it above.
   repeat grant is given, and every cycle in which it is held for queue
   entries or a busy map puts it below the bound. The small build reaches 2.023 cycles per request in `test_random_mixed` and 2.215 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
   These are listed misses. Builds with two or more streams meet the bound.
-- Place and route is not complete. Finished, clean layouts exist for the
-  initializer, both free maps, the issue unit and the coalescing engine only. The other
-  units, with the figures of their global route at WC (cells, setup and
-  hold WNS in ps, from the flow's metrics):
+- Place and route is not complete. Finished, clean layouts on this
+  commit's RTL exist for the coalescing engine and the register block only.
+  Those of the initializer, both free maps and the issue unit are on their
+  RTL before the rework for placed timing. The other units, with the figures
+  of their global route at WC (cells, setup and hold WNS in ps, from the
+  flow's metrics):
   - The split engine did not finish its detailed route in two attempts. The
     second was stopped by the machine running out of memory. Its global
     route gave 17,381 cells, +150.4 and +50.6. Listed after two attempts.
-  - The front end (38,568 cells, +1.5 and +27.6) and the register block
-    (11,354 cells, +656.3 and +36.1, run with the ID fields of version 1.0)
-    were still in the detailed router at the stop of their first attempt on
-    this RTL.
+  - The front end (38,568 cells, +1.5 and +27.6, on its RTL before the
+    rework) was still in the detailed router at the stop of its first
+    attempt.
   - The order table (32,539 cells with 6 macros, +3.2 and +10.9) was
     stopped in the detailed router of its first attempt to free memory.
 - The full parameter sweep has not been run to its end on the final RTL.
@@ -354,8 +358,18 @@ for each figure is named beside it above.
 - A FREE in flight whose insert pushes the last entry of a full, stocked
   queue out to the bitmap leaves that order one block short, which neither
   a stocked order nor the FREE's claim accounts for. A lone request accepted
-  then waits inside for the walker (11 to 13 cycles instead of 5 to 7 in
-  `test_lone_batch_behind_free_insert`), within its bound.
+  then waits inside for the walker (12 to 13 cycles instead of 5 to 7 in
+  `test_lone_batch_behind_free_insert` on the small build, one more than
+  before the refill register), within its bound. A FREE queued right behind
+  such an allocation has its latency. `test_free_behind_refill_wait` checks
+  that case against the free bound on the small and chain builds, but its
+  allocations waited at most 8 cycles, so it does not reach the 12 to 13
+  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. In one
+  of that test's six
+  variants, with the queue full and three more blocks in the bitmap, the
+  allocation is not accepted on the repeat grant that the interface's rule
+  for a lone stream gives it. The test lists this as a known miss, and it
+  was the same before the rework.
 - After a CTRL.REINIT the arbiter's own round-robin pointer still moves past
   a grant that the enable dropped. Only the turn owner can be granted an
   allocation, so this changes only where the owner stands among the FREEs,
@@ -379,7 +393,11 @@ for each figure is named beside it above.
   that goes to the queue, and a free that moves into the issue slot while a
   map it touches is busy is read early only once the map is idle, a cycle
   later. Both cost cycles only.
-- The chain build's free latency is at its bound, 16 of 16 cycles.
+- The chain build's free latency is at its bound, 16 of 16 cycles, in
+  `test_batch_not_starved`. The early read in IS-2 brought it to 15, and the
+  refill register took that cycle back: the worst free waits behind a batch
+  that waits inside for a refill, which the refill register makes one cycle
+  longer.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
