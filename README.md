@@ -155,28 +155,42 @@ every bound they measure.
 Synthesis runs the stock OpenROAD flow on ASAP7 and times the netlist at the
 slow corner, 1,876 ps, with a quarter of the period on every port. Before
 placement the reset input is left out, because it has no buffer tree yet.
-After global placement and the resizer (`synth-resized-*`) every port is
-timed, the reset included.
+After placement every port is timed, the reset included. The placed
+result at 2^14 pages is `make synth-placed-pnr`: the stock flow through
+timing-driven global placement, the resizer, detailed placement and the
+flow's post-placement timing repair (`3_6_place_repair_timing.odb`), with
+the macros placed by `syn/macro_place.tcl`, timed with placement
+parasitics. The resizer rows (`synth-resized-*`) stop after the resizer on
+unsized gates and are kept as a second figure.
 
 | Build | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | 2^14 pages, before placement (`make synth-pnr`) | 198,589 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 27,519 | 22,327 | +201.7 | +561.1 | +968.0 |
 | 2^14 pages, after the resizer (`make synth-resized-pnr`) | 197,610 placed | 12 | 27,588 | 22,335 | -1,356.9 | -1,808.9 | +449.4 |
+| 2^14 pages, placed and repaired (`make synth-placed-pnr`), RTL of 752d4c9 before the rework | 206,817 placed | 12 | 27,631 | 22,335 | -20.9 | -7.4 | +601.4 |
+| 2^14 pages, placed and repaired, first attempt of the rework (f72b843, no refill register) | 197,589 placed | 12 | 27,660 | 22,814 | -15.9 | +48.7 | +428.2 |
+| 2^14 pages, placed and repaired, second attempt (394840d, the whole rework) | 205,328 placed | 12 | 28,198 | 22,883 | -2.7 | -1.9 | +458.8 |
 | 2^20 pages, before placement (`make synth-default`) | 327,545 | 520 (513 fakeregfile_128x64, 7 fakeregfile_64x64) | 181,782 | 30,451 | +26.6 | +540.9 | +962.6 |
 | 2^20 pages, after the resizer (`make synth-resized-default`) | 430,303 placed | 520 | 181,782 | 30,451 | -2,863.4 | -3,681.4 | +168.6 |
 
-The full-size figures, before and after placement, were taken on the RTL
-before the front end's turn fix (review row U7, one 8-bit register) and the
-ID register's version fields, and so was the 2^14-page figure before
-placement. The placed 2^14-page figure is on this commit's RTL but for the
-ID version. The placed full-size count includes 33,280 tie cells on the
-macros' write masks. Both builds meet 533 MHz before placement and miss it
-once they are placed (see the known issues). Before placement the worst path
-runs from the clear status of one free map's RAM to the busy flag of
-another. After placement the worst register path is of the same family
-(`g_map[7].u_map.busy_r` to `g_map[6].u_map.rest_r`, 53 cells), and the
-worst input path runs from `i_rst_n` through its buffer tree into the
-order-0 free map.
+The placed and repaired runs used two cores each on a machine shared with
+other runs (60 to 88 minutes each). The second attempt's RTL differs from
+this commit's only in assertions, comments and the valid term of the front
+end's repeat grant. Its two failing register endpoints end at the busy-soon
+flag of the order-0 free map, from its queue count (41 cells), and the
+failing input path runs from `i_req_page` into the front end's idle
+register. Before the rework the same run failed 34 endpoints, led by the
+busy flag of one free map back into itself (49 cells), and its input path
+ran from `i_rst_n`.
+
+The full-size figures, before and after the resizer, and the 2^14-page
+figures before placement and after the resizer were taken on RTL before the
+rework for placed timing, and the full-size ones also before the front end's
+turn fix (review row U7, one 8-bit register) and the ID register's version
+fields. They have not been run again on this commit's RTL. The placed
+full-size count includes 33,280 tie cells on the macros' write masks. Both
+builds meet 533 MHz before placement. At 2^14 pages the placed and repaired
+design misses it by 2.7 ps (see the known issues).
 
 Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC):
 
@@ -276,25 +290,26 @@ for each figure is named beside it above.
 
 ## Known issues
 
-- 533 MHz is not met once the design is placed. This is a listed miss after
-  two whole-design attempts at the clock. The best figures are -1,356.9 ps
-  between registers and -1,808.9 ps from the inputs at 2^14 pages after
-  global placement and the resizer (`make synth-resized-pnr`), against
-  +201.7 ps before placement (`make synth-pnr`). At the full size the placed build misses by 2,863.4 ps between registers and 3,681.4 ps from the inputs (`make synth-resized-default`, on the RTL before the turn fix), against +26.6 ps before placement (`make synth-default`). The failing
-  paths come in families. The largest runs from the clear and busy flags of
-  the free maps and the order table through the OR of every unit's busy and
-  the initializer's block valid into every map's insert and its busy flag.
-  The reset input fans out from one net into the same logic. Then come the
-  early read (`o_ahead`) from the issue queue's head into the mark buffer
-  and every map's walker, the slot's allocation valid (376 loads) into the
-  plan refresh, and the refill from the leaf read through the find-first-set
-  into the sorted queue in one cycle. Placement adds 0.6 to 1.1 ns of wire
-  and load to each, because the RAM columns at the core edges pull the paths
-  across the die. The handshake families can be registered at no cost in the
-  latency bounds. The early read, the plan refresh and the refill need one
-  more cycle each and a review of the pipeline before they change. Without
-  the handshake, initializer and reset paths the register paths still fail
-  by 920 ps.
+- 533 MHz is not met once the design is placed. After the rework for
+  placed timing (registered busy, idle and reset, the early read decided in
+  IS-2, the plan refresh copies and the refill register) and two
+  whole-design attempts at the placed clock, this is a listed miss. The best
+  figure at 2^14 pages is -2.7 ps between registers (2 failing endpoints,
+  TNS -3.7 ps) and -1.9 ps from the inputs (1 endpoint), placed and
+  repaired by `make synth-placed-pnr` on the RTL of 394840d. The first
+  attempt gave -15.9 ps and +48.7 ps, and the RTL before the rework -20.9
+  and -7.4 ps in the same run. The remaining paths run from a free map's
+  queue count or probe cache through the merge into another map's busy-soon
+  flag, and from the request payload into the front end's idle register. At
+  the full size no placed run has been made on the reworked RTL, and the last
+  figures, on the RTL before the rework and on unsized gates after the
+  resizer, missed by 2,863.4 ps between registers and 3,681.4 ps from the
+  inputs (`make synth-resized-default`), against +26.6 ps before placement
+  (`make synth-default`). `make synth-placed-default` has not been run.
+  Before the rework, after the resizer, the failing paths came in the five
+  families that the rework cut (clear and busy handshake, reset, early read,
+  the slot's allocation valid and the refill), which `doc/architecture.rst`
+  describes.
 - One stream misses the aggregate throughput of one request every two
   cycles. The port decides every grant from the payload registered a cycle
   earlier, so a lone stream is accepted at most every other cycle unless a
