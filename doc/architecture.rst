@@ -1342,6 +1342,35 @@ is appended. The refill layouts print the new figures. The free queue proof
 (``make formal-free_queue``) is extended to an append beside an insert or a
 remove, with the eviction of the appended block.
 
+Results after placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-placed-pnr`` runs the 2^14-page build through timing-driven
+global placement, the resizer, detailed placement and the flow's timing
+repair, and times ``3_6_place_repair_timing.odb`` with placement parasitics
+at the slow corner. Every run below used two cores.
+
+=====================================  ==========  ==========  ==========
+RTL                                    Reg to reg  In to reg   Reg to out
+=====================================  ==========  ==========  ==========
+752d4c9, before the rework             -20.9 ps    -7.4 ps     +601.4 ps
+f72b843, all but the refill register   -15.9 ps    +48.7 ps    +428.2 ps
+394840d, the whole rework              -2.7 ps     -1.9 ps     +458.8 ps
+=====================================  ==========  ==========  ==========
+
+The timing repair closes most of what the resizer figures of "Full-size
+timing" showed, so the families that the study found are far smaller after
+it than the resizer alone gives. On the reworked RTL two register endpoints
+and one input endpoint still fail. The register paths run from the order-0
+map's queue count, or from a map's probe cache through the coalescing
+engine's merge, into a map's ``o_busy_soon`` register (about 40 cells),
+because the busy-soon estimate counts the update of the same cycle. The
+input path runs from ``i_req_page`` through the decode and the push into the
+front end's next-cycle idle register. Both are left as the listed miss of
+the README. A cut of the first would estimate from the registered update,
+at the cost of one more entry of margin in the pending buffer. The full-size
+build has not been run through this flow.
+
 Units and their contracts
 -------------------------
 
