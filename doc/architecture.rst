@@ -1359,17 +1359,16 @@ f72b843, all but the refill register   -15.9 ps    +48.7 ps    +428.2 ps
 =====================================  ==========  ==========  ==========
 
 The timing repair closes most of what the resizer figures of "Full-size
-timing" showed, so the families that the study found are far smaller after
-it than the resizer alone gives. On the reworked RTL two register endpoints
+timing" showed: the RTL before the rework fails by 20.9 ps here against
+1,356.9 ps after the resizer alone. On the reworked RTL two register endpoints
 and one input endpoint still fail. The register paths run from the order-0
 map's queue count, or from a map's probe cache through the coalescing
 engine's merge, into a map's ``o_busy_soon`` register (about 40 cells),
 because the busy-soon estimate counts the update of the same cycle. The
 input path runs from ``i_req_page`` through the decode and the push into the
 front end's next-cycle idle register. Both are left as the listed miss of
-the README. A cut of the first would estimate from the registered update,
-at the cost of one more entry of margin in the pending buffer. The full-size
-build has not been run through this flow.
+the README, and no further cut has been tried. The full-size build has not been
+run through this flow.
 
 Units and their contracts
 -------------------------
