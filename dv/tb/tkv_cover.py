@@ -102,14 +102,13 @@ KNOWN_UNHIT = {
     "review.T12": "a documentation fault with no simulation situation",
 }
 # A reset at age A needs a request that is answered A+2 or more cycles after
-# its acceptance. The longest latency of make test is 18 cycles, the second
-# FREE of test_free_behind_waiting_batch at 2^14 pages, and
-# test_reset_at_long_ages resets at its ages 15 and 16. Ages from 17 on are
+# its acceptance. The longest latency of make test is 19 cycles, and
+# test_reset_at_long_ages resets at its ages 14 to 17. Ages from 18 on are
 # required only once a longer latency is seen, which the free bound allows up
 # to age 2*MAX_ORDER+6.
-for _age in range(17, 27):
+for _age in range(18, 27):
     KNOWN_UNHIT[f"in_flight_at_reset.{_age}"] = (
-        "no request of make test stays inside this long, the longest is answered after 18 cycles"
+        "no request of make test stays inside this long, the longest is answered after 19 cycles"
     )
 for _name in KNOWN_UNHIT:
     if _name not in POINTS:

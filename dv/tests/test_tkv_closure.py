@@ -132,7 +132,7 @@ async def test_batch_refused_behind_higher_batch(dut):
 
 
 # Ages from which the other tests find no request inside on demand
-LONG_AGE = 15
+LONG_AGE = 14
 
 
 async def free_behind_waiting_batch(env: Env) -> list[Ticket]:
@@ -169,9 +169,9 @@ def same_request(one: Ticket, two: Ticket) -> bool:
 
 @tkv_test()
 async def test_reset_at_long_ages(dut):
-    """A burst whose requests stay inside 15 cycles or more, run once to find
+    """A burst whose requests stay inside 16 cycles or more, run once to find
     its latencies, then run again from reset with a reset at every age from
-    15 up that its longest-lived request reaches, and the pool checked
+    14 up that its longest-lived request reaches, and the pool checked
     after each reset."""
     env = await Env.create(dut, seed=102, budget=400_000, name="reset at long ages")
     build = env.build
