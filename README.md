@@ -129,8 +129,8 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 
 ## Measured results
 
-The simulation figures come from one run of `make test` inside `.ci/run`,
-on the RTL of this commit except the ID register's version, printed by
+The simulation figures come from one run of `make test` inside `.ci/run`
+on commit 8e8c0a5, whose RTL is this commit's, printed by
 `make -C dv targets`. Each is the worst value over every
 test of the build that measures it. Latency is counted from the accepting
 clock edge to the first cycle with the response valid. The bounds are those
@@ -138,15 +138,15 @@ of the requirements.
 
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
-| Allocation latency (cycles) | 20 | 12 | 14 | 11 | 14 | 13 |
-| Batch latency (cycles) | 20 | 12 | 17 | 14 | 14 | 14 |
-| Batch right behind a batch (cycles) | 20 | 16 | 13 | 12 | 15 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 16 of 28 | 18 of 28 | 15 of 16 | 16 of 16 | 14 of 22 |
+| Allocation latency (cycles) | 20 | 15 | 13 | 11 | 13 | 13 |
+| Batch latency (cycles) | 20 | 11 | 18 | 15 | 15 | 15 |
+| Batch right behind a batch (cycles) | 20 | 16 | 13 | 13 | 15 | 14 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 16 of 16 | 16 of 16 | 14 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
-| Cycles per accepted request, worst test | 2 | 1.374 | 1.624 | 2.215 (listed) | 1.902 | not judged |
+| Cycles per accepted request, worst test | 2 | 1.438 | 1.624 | 2.247 (listed) | 1.930 | not judged |
 | Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
 | Allocations of other streams accepted while one waits | NUM_STREAMS-1 | 7 | 3 | 0 | 7 | 2 |
-| Hold of the allocation turn at the port, worst test (cycles) | H of `interface.rst` | 35 of 233 | 31 of 228 | 25 of 208 | 33 of 215 | 26 of 215 |
+| Hold of the allocation turn at the port, worst test (cycles) | H of `interface.rst` | 36 of 234 | 32 of 229 | 26 of 209 | 34 of 216 | 27 of 216 |
 
 The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
 judged on the default slots only. The xinit, narrow and nopool builds meet
@@ -210,8 +210,8 @@ is at or above the bound of 90% in every unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `tkv_frontend` | 99.3% (282 of 284) | 98.2% (54 of 55) |
-| `tkv_issue` | 99.6% (276 of 277) | 97.7% (85 of 87) |
+| `tkv_frontend` | 99.3% (287 of 289) | 98.2% (56 of 57) |
+| `tkv_issue` | 99.7% (372 of 373) | 98.3% (113 of 115) |
 | `tkv_init` | 100.0% (112 of 112) | 92.5% (37 of 40) |
 | every other unit | 100.0% | 100.0% |
 
@@ -238,8 +238,12 @@ request only (see the known issues).
 
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
-are killed, 13 by unit tests and 16 by one top-level test each on the small
-or chain build. One data fault is waived with its reason in the table: a
+are killed, 14 by unit tests and 15 by one top-level test each on the small
+or chain build (`make mutants` on the mutants branch before its merge, 29
+killed and 1 waived). The five rows whose lines the rework for placed timing
+rewrote were drawn again with `shuf`, as the table's header records, and
+four of them are killed by an RTL assertion rather than by a check of the
+test itself. One data fault is waived with its reason in the table: a
 reset value that is never read (d02). d01, waived before, is killed by
 `test_lone_batch_in_spare_room`, which checks that a lone request that fits
 the spare queue entries is accepted in the cycle after its valid rises.
@@ -314,7 +318,7 @@ for each figure is named beside it above.
   cycles. The port decides every grant from the payload registered a cycle
   earlier, so a lone stream is accepted at most every other cycle unless a
   repeat grant is given, and every cycle in which it is held for queue
-  entries or a busy map puts it below the bound. The small build reaches 2.023 cycles per request in `test_random_mixed` and 2.215 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
+  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
   commit's RTL exist for the coalescing engine and the register block only.
@@ -356,9 +360,9 @@ for each figure is named beside it above.
 - Cover points of the test plan that are never hit at the top level are
   listed in `dv/tb/tkv_cover.py`: the area and documentation findings R8 and
   T12, which have no simulation situation, the races T1, T4, T5 and T6,
-  which only the unit tests can place, and resets at 17 cycles or more after
+  which only the unit tests can place, and resets at 18 cycles or more after
   an acceptance, because no request in `make test` is answered later than
-  18 cycles after it.
+  19 cycles after it.
 - One of the thirty mutants, d02, is waived rather than killed. It changes
   a reset value that is never read, a reason from reading the RTL, not from
   a proof.
@@ -408,8 +412,10 @@ for each figure is named beside it above.
   that goes to the queue, and a free that moves into the issue slot while a
   map it touches is busy is read early only once the map is idle, a cycle
   later. Both cost cycles only.
-- The chain build's free latency is at its bound, 16 of 16 cycles, in
-  `test_batch_not_starved`. The early read in IS-2 brought it to 15, and the
+- The chain and small builds' free latency is at its bound, 16 of 16
+  cycles, on the chain build in `test_batch_not_starved` and
+  `test_reset_at_every_age` and on the small build in
+  `test_reset_at_long_ages`. The early read in IS-2 brought it to 15, and the
   refill register took that cycle back: the worst free waits behind a batch
   that waits inside for a refill, which the refill register makes one cycle
   longer.
