@@ -261,9 +261,12 @@ Figures of the units that have finished (`make pnr-table`):
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros) | 13,739 | +101.0 | +63.9 | +732.9 | +7.6 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
 | `tkv_regs` (`make pnr-tkv_regs`) | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
+| `tkv_split_engine` (`make pnr-tkv_split_engine`) | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
 
-Slack is in ps and every TNS is zero. The coalescing engine and the
-register block ran on this commit's RTL of those units. The initializer,
+Slack is in ps and every TNS is zero. The coalescing engine, the split
+engine and the register block ran on this commit's RTL of those units. The
+split engine's run took 2.9 hours on two cores, most of it in the detailed
+router. The initializer,
 both free maps and the issue unit ran on their RTL before the rework for
 placed timing, which changed all four, so their layouts must run again. The
 other units are listed in the known issues with the figures of their global
@@ -321,14 +324,12 @@ for each figure is named beside it above.
   entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
-  commit's RTL exist for the coalescing engine and the register block only.
+  commit's RTL exist for the coalescing engine, the split engine and the
+  register block only.
   Those of the initializer, both free maps and the issue unit are on their
   RTL before the rework for placed timing. The other units, with the figures
   of their global route at WC (cells, setup and hold WNS in ps, from the
   flow's metrics):
-  - The split engine did not finish its detailed route in two attempts. The
-    second was stopped by the machine running out of memory. Its global
-    route gave 17,381 cells, +150.4 and +50.6. Listed after two attempts.
   - The front end (38,568 cells, +1.5 and +27.6, on its RTL before the
     rework) was still in the detailed router at the stop of its first
     attempt.
