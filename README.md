@@ -290,8 +290,10 @@ The netlist is the synthesized one, not a routed one.
 ## Release
 
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed,
-because five units have no finished layout, most corners of the parameter
-sweep have not run on the final RTL, and the placed design misses 533 MHz
+because six of the nine layout units have no finished layout on this RTL,
+most corners of the parameter sweep have not run on the final RTL, and the
+placed design misses 533 MHz by 2.7 ps at 2^14 pages and has not been placed
+at full size
 (see the known issues). No data corruption or hang is known. What was run
 for each figure is named beside it above.
 
