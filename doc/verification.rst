@@ -249,8 +249,10 @@ Mutants
 The table holds thirty one-line faults that are deliberate test bugs, each
 with its file, line, old text, new text and the test that catches it. The
 lines were drawn once with ``shuf``, half from control logic, as the table's
-header records. Three front-end rows were later moved, with their text
-unchanged, to the lines where the turn fix of review row U7 shifted it. The
+header records. Rows were later moved, with their text unchanged, to the
+lines where the turn fix of review row U7 and the rework for placed timing
+shifted them, and the five rows whose lines that rework rewrote were drawn
+again with ``shuf`` on the reworked RTL. The
 runner copies ``rtl/`` and ``dv/`` for every fault,
 applies it to the copy, checks that the copy still elaborates, and runs the
 named test there. A fault counts as killed only when the test reports a
