@@ -292,7 +292,8 @@ takes its reset value from the third cycle after that first edge, and
 ``STATUS.INIT_BUSY`` reads 1 from then until initialization completes. A
 reset discards every outstanding request and every live allocation,
 including any request that the stream saw accepted in the cycle before the
-first low edge. The first APB transfer after a reset may start its setup phase
+first low edge. A stream may drop ``i_req_valid`` from the first edge with
+``i_rst_n`` low, and a request that it presented then is discarded. The first APB transfer after a reset may start its setup phase
 in the third cycle with ``i_rst_n`` high.
 
 Initialization first clears every RAM. The clear takes ``C`` cycles, the
