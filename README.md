@@ -425,8 +425,8 @@ for each figure is named beside it above.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `.ci/run` took 57 minutes on commit 8e8c0a5 on a machine that was running
-  two placements at the same time, against the aim of about half an hour on
-  a quiet machine. Its slowest target is `make mutants`. It has not been
+  a layout, a placement and other test runs at the same time, against the
+  aim of about half an hour on a quiet machine. Its slowest target is `make mutants`. It has not been
   timed on a quiet machine since the rework for placed timing. That run
   failed only the cover-point check, on a reset 14 cycles after an
   acceptance that no test made any more, which `test_reset_at_long_ages`
