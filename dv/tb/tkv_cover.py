@@ -85,6 +85,7 @@ def _registry() -> dict[str, str]:
         points[f"contention.{level}"] = f"{level} requests in flight{' or more' if level == MAX_STREAMS else ''}, in cycles"
     for stream in range(MAX_STREAMS):
         points[f"held_response.{stream}"] = f"stream {stream} response valid with i_rsp_ready low, in cycles"
+    points["walker.bubble"] = "walker bubble of the issue unit started, seen through a probe of bubble_r (test_refill_behind_early_frees)"
     for age in range(MAX_AGE + 1):
         points[f"in_flight_at_reset.{age}"] = f"reset or REINIT at the edge {age} cycles after an operation's acceptance edge"
     return points
@@ -100,6 +101,8 @@ KNOWN_UNHIT = {
     "review.T5": "the staging append cannot be placed from the ports, the free map unit tests make it",
     "review.T6": "the pending bitmap write cannot be placed from the ports, the free map unit test makes it",
     "review.T12": "a documentation fault with no simulation situation",
+    "walker.bubble": "the bubble starts on the fifth early read of a free that probes a map the turn owner waits for, "
+    "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then",
 }
 # A reset at age A needs a request that is answered A+2 or more cycles after
 # its acceptance. The longest latency of make test is 19 cycles, and
