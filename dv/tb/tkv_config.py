@@ -120,7 +120,8 @@ BUILDS = {
         "|test_batch_refused_behind_higher_batch"
         "|test_port_reinit_time|test_port_turn_among_free_flood|test_port_hold_stops_probing_frees|test_port_lone_repeat"
         "|test_port_rules_exercised|test_port_reinit_behind_requests"
-        "|test_longest_free_chain|test_reset_on_decode_error|test_status_idle_after_acceptance|test_free_behind_refill_wait",
+        "|test_longest_free_chain|test_reset_on_decode_error|test_status_idle_after_acceptance|test_free_behind_refill_wait"
+        "|test_refill_behind_early_frees",
     ),
     # Reserved ranges at the edges: empty, on a block boundary, overlapping,
     # one page, the last page, past the pool, and a sum past 2^32

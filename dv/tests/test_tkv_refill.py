@@ -1,0 +1,122 @@
+"""Refill of a free map for a held allocation while frees accepted before the hold probe it."""
+
+from __future__ import annotations
+
+from typing import Optional
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import tkv_cover
+from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
+from tkv_helpers import make_region
+from tkv_model import Op, Status
+from tkv_targets import leaf_word_refill, turn_hold_bound
+from tkv_traffic import drain_pool, leaf_word_pool
+
+
+class StarveWatch:
+    """Reads the issue unit's count of early reads that probe a map the
+    turn owner waits for, and its walker bubble. This is a cover only, and
+    no expected value or check is taken from it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.most = 0
+        self.bubbles = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self) -> None:
+        issue = self.dut.u_issue
+        previous = 0
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            starve = int(issue.starve_r.value)
+            bubble = int(issue.bubble_r.value)
+            self.most = max(self.most, starve)
+            if bubble and not previous:
+                self.bubbles += 1
+                tkv_cover.hit("walker.bubble")
+            previous = bubble
+
+
+@tkv_test()
+async def test_refill_behind_early_frees(dut):
+    """Two batches of 16 at order 0 on stream 0, the second of which needs a
+    refill from one free page per leaf word, while the other streams free
+    order-0 blocks with live buddies in every cycle. The batches are
+    presented at six offsets into the run of frees, so the hold at order 0
+    starts with frees at every place between the port and the fire. The
+    frees accepted before the hold probe the map the batch waits for. The
+    wait must stay within H, and every response must match the model."""
+    env = await Env.create(dut, seed=91, budget=200_000, name="refill behind early frees")
+    build = env.build
+    if env.streams < 2:
+        dut._log.warning("test_refill_behind_early_frees not run: frees on other streams need two streams or more")
+        await env.finish()
+        return
+    watch = StarveWatch(dut)
+
+    # Order-0 blocks to free in the upper half, one free page per leaf word below it
+    await drain_pool(env)
+    half = build.num_pages // 2
+    await make_region(env, half, half, 0)
+    scattered = await leaf_word_pool(env, half)
+    if len(scattered) < 2 * BATCH_MAX:
+        env.fail(f"only {len(scattered)} leaf words below page {half} could be given a free page")
+    spare = list(range(half, build.num_pages, 2))
+    bound = turn_hold_bound(env.streams, build.max_order, [leaf_word_refill(build.num_pages)], table=True)
+
+    for offset in range(6):
+        state = {"stop": False}
+
+        def source(stream: int, state=state) -> Optional[Request]:
+            if state["stop"] or not spare:
+                env.drivers[stream].source = None
+                return None
+            return Request(Op.FREE, order=0, page=spare.pop(0), gap=0)
+
+        for stream in range(1, env.streams):
+            env.drivers[stream].source = source
+        batches = [
+            env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=offset), 0),
+            env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0),
+        ]
+        while batches[-1].accept_cycle is None:
+            await env.cycles(1)
+        state["stop"] = True
+        await env.settle()
+        if not spare:
+            env.fail("the frees ran out before the second batch was accepted")
+
+        held = batches[-1]
+        frees = [t for t in env.scoreboard.history if t.request.op == Op.FREE and t.stream != 0 and t.accept_cycle is not None]
+        frees = [t for t in frees if batches[0].present_cycle <= t.accept_cycle <= held.accept_cycle]
+        for ticket in batches + frees:
+            env.expect(ticket, Status.OK)
+        env.measure_turn_holds(batches, bound, f"offset {offset}")
+        dut._log.info(
+            "offset %d: second batch held %d cycles at the port, %d frees accepted around the hold, answered after %d cycles",
+            offset,
+            held.port_hold,
+            len(frees),
+            held.latency,
+        )
+
+        # The batches' blocks go back, so every offset starts from the same layout
+        pages = [page for ticket in batches for page in ticket.pages]
+        if sorted(pages) != scattered[: 2 * BATCH_MAX]:
+            env.fail(f"the batches returned {sorted(pages)[:4]}, expected the lowest leaf-word pages {scattered[:4]}")
+        for index, page in enumerate(pages):
+            env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
+        await env.settle()
+        await env.wait_idle()
+
+    dut._log.info(
+        "early reads of frees that probe a map the turn owner waits for: count peaked at %d of 4, %d walker bubbles started",
+        watch.most,
+        watch.bubbles,
+    )
+    await env.check_free_counts()
+    await env.finish()
