@@ -46,10 +46,9 @@ async def test_refill_behind_early_frees(dut):
     """Two batches of 16 at order 0 on stream 0, the second of which needs a
     refill from one free page per leaf word, while the other streams free
     order-0 blocks with live buddies in every cycle. The batches are
-    presented at six offsets into the run of frees, so the hold at order 0
-    starts with frees at every place between the port and the fire. The
-    frees accepted before the hold probe the map the batch waits for. The
-    wait must stay within H, and every response must match the model."""
+    presented at six offsets into the run of frees. The frees accepted
+    before the hold probe the map that the second batch waits for. The wait
+    must stay within H, and every response must match the model."""
     env = await Env.create(dut, seed=91, budget=200_000, name="refill behind early frees")
     build = env.build
     if env.streams < 2:
