@@ -24,6 +24,8 @@ class StarveWatch:
         self.dut = dut
         self.most = 0
         self.bubbles = 0
+        # Changes of the orders that the turn owner waits for, as hex masks
+        self.waits: list[str] = []
         self.task = cocotb.start_soon(self.run())
 
     async def run(self) -> None:
@@ -34,7 +36,10 @@ class StarveWatch:
             await ReadOnly()
             starve = int(issue.starve_r.value)
             bubble = int(issue.bubble_r.value)
+            hungry = int(issue.hungry_r.value)
             self.most = max(self.most, starve)
+            if not self.waits or self.waits[-1] != f"{hungry:x}":
+                self.waits.append(f"{hungry:x}")
             if bubble and not previous:
                 self.bubbles += 1
                 tkv_cover.hit("walker.bubble")
@@ -114,6 +119,80 @@ async def test_refill_behind_early_frees(dut):
 
     dut._log.info(
         "early reads of frees that probe a map the turn owner waits for: count peaked at %d of 4, %d walker bubbles started",
+        watch.most,
+        watch.bubbles,
+    )
+    await env.check_free_counts()
+    await env.finish()
+
+
+@tkv_test()
+async def test_refill_wait_grows(dut):
+    """A batch of 16 at order 0 held for a refill there, while frees of the
+    buddies of queued order-1 blocks and then of queued order-2 blocks take
+    those queues apart, so the orders that the batch waits at can grow
+    during one hold. Each order that joins the wait lets the frees accepted
+    before it joined probe it. The wait must stay within H, and every
+    response must match the model."""
+    env = await Env.create(dut, seed=97, budget=200_000, name="refill wait grows")
+    build = env.build
+    if env.streams < 4 or build.max_order != 4 or build.num_pages != 1 << 12:
+        dut._log.warning("test_refill_wait_grows not run: the layout is drawn for 4,096 pages, MAX_ORDER 4 and four streams or more")
+        await env.finish()
+        return
+    watch = StarveWatch(dut)
+
+    # 32 free blocks at orders 1 and 2, each with a live buddy, and one free
+    # order-0 page in each of the 32 leaf words below them
+    await drain_pool(env)
+    second, first = 2048, 2560
+    await make_region(env, second, 512, 2)
+    await make_region(env, first, 256, 1)
+    await leaf_word_pool(env, 2048)
+    layout = [(1, first + 8 * i + 2) for i in range(32)] + [(2, second + 16 * i + 4) for i in range(32)]
+    for index, (order, page) in enumerate(layout):
+        env.send(Request(Op.FREE, order=order, page=page), index % env.streams)
+    await env.settle()
+    await env.wait_idle()
+
+    # Buddies of the 16 queued blocks of each order. Streams 1 to 3 free at
+    # order 1, and the others start at order 2 once five order-1 frees went.
+    stages = [[(1, first + 8 * i) for i in range(8)], [(2, second + 16 * i) for i in range(16)]]
+    lanes = {stream: (0 if stream <= 3 else 1) for stream in range(1, env.streams)}
+
+    def source(stream: int) -> Optional[Request]:
+        stage = stages[lanes[stream]]
+        if lanes[stream] == 1 and len(stages[0]) > 3:
+            return None
+        if not stage:
+            env.drivers[stream].source = None
+            return None
+        order, page = stage.pop(0)
+        return Request(Op.FREE, order=order, page=page, gap=0)
+
+    first_batch = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    held = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    while first_batch.accept_cycle is None:
+        await env.cycles(1)
+    watch.waits = []
+    for stream in range(1, env.streams):
+        env.drivers[stream].source = source
+    await env.settle()
+
+    tickets = [t for t in env.scoreboard.history if t.accept_cycle is not None and t.sequence >= first_batch.sequence]
+    for ticket in tickets:
+        env.expect(ticket, Status.OK)
+    # Which orders the batch waits at is not seen from the ports, so H counts every order from 0 up
+    refills = [leaf_word_refill(build.num_pages)] * build.max_order
+    bound = turn_hold_bound(env.streams, build.max_order, refills, table=True)
+    env.measure_turn_holds([first_batch, held], bound, "wait that grows over orders")
+    dut._log.info(
+        "second batch held %d cycles at the port, answered after %d cycles; orders the turn owner waited at, as "
+        "masks: %s; early reads of frees that probe a map the turn owner waits for: count peaked at %d of 4, "
+        "%d walker bubbles started",
+        held.port_hold,
+        held.latency,
+        " ".join(watch.waits),
         watch.most,
         watch.bubbles,
     )
