@@ -28,6 +28,7 @@ from tkv_targets import (
     fairness_bound,
     format_value,
     free_bound,
+    idle_drain_bound,
     judge,
     known_miss,
     record,
@@ -69,7 +70,6 @@ HANG_CYCLES = 4000
 INIT_STEP_CYCLES = 2
 INIT_RESET_CYCLES = 17
 INIT_REINIT_CYCLES = 20
-INIT_IDLE_RUN = 5
 
 
 def init_clear_cycles(num_pages: int) -> int:
@@ -518,14 +518,17 @@ class Env:
         self.valid_log: deque[int] = deque([0, 0, 0], maxlen=3)
         self.accepts: list[deque[int]] = [deque(maxlen=2) for _ in range(self.streams)]
         # Initialization timing: first cycle of the initialization, what
-        # started it, the last STATUS read that showed INIT_BUSY, and after a
-        # REINIT the cycles until the engine went idle
+        # started it, the last STATUS read that showed INIT_BUSY, the first
+        # that showed it low, and after a REINIT the idle wait W that the
+        # ports allow and the least W that the STATUS reads allow within it
         self.init_from: Optional[int] = None
         self.init_cause = ""
         self.init_last_busy: Optional[int] = None
+        self.init_done_cycle: Optional[int] = None
+        self.init_busy_before: Optional[int] = None
         self.reinit_write: Optional[int] = None
+        self.reinit_wait_range: Optional[tuple[int, int]] = None
         self.reinit_idle_wait: Optional[int] = None
-        self.idle_watch = None
         self.init_misses: list[str] = []
 
         # Reset is held from time zero, so no edge sees the random initial state out of reset
@@ -635,8 +638,6 @@ class Env:
     async def wait_init(self) -> None:
         """Poll STATUS back to back until INIT_BUSY reads 0. The loop times
         every STATUS read against the time of the interface."""
-        if self.idle_watch is None:
-            self.idle_watch = cocotb.start_soon(self._watch_idle())
         start = self.cycle
         while True:
             status = await self.apb.read(ADDR_STATUS)
@@ -656,8 +657,10 @@ class Env:
         """A STATUS read, with the cycle whose value it returned. INIT_BUSY
         must read 1 for exactly the initialization time of the interface, so
         the last read of 1 may not come after it and the first read of 0 may
-        not come within it. A miss is kept and fails the test in finish, so
-        that the test still runs its own checks."""
+        not come within it. After a REINIT the idle wait W is known from the
+        ports only within a range, so the reads must allow some W in it. A
+        miss is kept and fails the test in finish, so that the test still
+        runs its own checks."""
         if self.init_from is None:
             return
         if value & STATUS_INIT_BUSY:
@@ -666,36 +669,116 @@ class Env:
         start = self.init_from
         cause = self.init_cause
         self.init_from = None
-        idle_wait = None
+        # The bounds of a REINIT use the end of the initialization before it
         if cause != "reset release":
-            idle_wait = self.reinit_idle_wait
-            if idle_wait is None:
-                miss = f"initialization after the {cause} not timed, because the initializer's idle input could not be watched"
-                self.init_misses.append(miss)
-                self.dut._log.error("INITIALIZATION NOT TIMED: %s", miss)
-                return
+            low, high, reason = self.reinit_wait_bounds(self.reinit_write)
+        self.init_done_cycle = cycle
+        self.init_busy_before = start if self.init_last_busy is None else self.init_last_busy
         busy = 0 if self.init_last_busy is None else self.init_last_busy - start + 1
         done = cycle - start + 1
-        figure, terms = self.init_figure(idle_wait)
+        if cause == "reset release":
+            figure, terms = self.init_figure(None)
+            self.init_cycles.append(busy)
+            self.dut._log.info(
+                "initialization after the %s took %d to %d cycles from cycle %d, the interface gives %s = %d",
+                cause,
+                busy,
+                done - 1,
+                start,
+                terms,
+                figure,
+            )
+            if busy <= figure < done:
+                tkv_cover.hit("review.T13")
+                return
+            miss = (
+                f"STATUS.INIT_BUSY read 1 for cycle {self.init_last_busy} and 0 for cycle {cycle}, so the initialization after "
+                f"the {cause} (from cycle {start}) took {busy} to {done - 1} cycles, against {terms} = {figure}"
+            )
+            self.init_misses.append(miss)
+            self.dut._log.error("INITIALIZATION TIME WRONG: %s", miss)
+            return
+
+        # The reads allow W from busy - fixed to done - 1 - fixed
+        fixed, terms = self.init_figure(0)
+        terms = terms.replace("0 idle wait", "W")
+        least = max(low, busy - fixed)
+        most = min(high, done - 1 - fixed)
         self.init_cycles.append(busy)
+        self.reinit_wait_range = (low, high)
+        self.reinit_idle_wait = least
         self.dut._log.info(
-            "initialization after the %s took %d to %d cycles from cycle %d, the interface gives %s = %d",
+            "initialization after the %s took %d to %d cycles from cycle %d, the interface gives %s with W from %d to %d "
+            "(%s), so %d to %d cycles, and the reads give W from %d to %d",
             cause,
             busy,
             done - 1,
             start,
             terms,
-            figure,
+            low,
+            high,
+            reason,
+            low + fixed,
+            high + fixed,
+            busy - fixed,
+            done - 1 - fixed,
         )
-        if busy <= figure < done:
+        if least <= most:
             tkv_cover.hit("review.T13")
             return
         miss = (
             f"STATUS.INIT_BUSY read 1 for cycle {self.init_last_busy} and 0 for cycle {cycle}, so the initialization after "
-            f"the {cause} (from cycle {start}) took {busy} to {done - 1} cycles, against {terms} = {figure}"
+            f"the {cause} (from cycle {start}) took {busy} to {done - 1} cycles, against {terms} = {low + fixed} to "
+            f"{high + fixed} for W from {low} to {high} ({reason})"
         )
         self.init_misses.append(miss)
         self.dut._log.error("INITIALIZATION TIME WRONG: %s", miss)
+
+    def reinit_wait_bounds(self, write: int) -> tuple[int, int, str]:
+        """Idle wait W of a REINIT written in the given cycle, bounded from
+        the ports. The engine is busy in the cycle before a response shows
+        when that response was not waiting behind an older one of its stream
+        and was not written at acceptance, so W is at least 2 + b - write for
+        the last such busy cycle b from write - 2 on. The engine's pending
+        map and table updates and queue refills are not visible, so the
+        upper bound adds their drain time to the last response. Requests
+        accepted before the last initialization ended are left out, because
+        the engine is idle when INIT_BUSY falls. A response left valid
+        through that initialization still holds back the next one of its
+        stream, so the streams are followed from the reset on."""
+        after = self.init_busy_before if self.init_busy_before is not None else -1
+        since = self.release_cycle if self.release_cycle is not None else -1
+        tickets = [t for t in self.scoreboard.history if t.accept_cycle is not None and since < t.accept_cycle <= write]
+        previous: dict[int, Ticket] = {}
+        busy_until: Optional[int] = None
+        shown_by: Optional[int] = None
+        for ticket in sorted(tickets, key=lambda t: t.accept_cycle):
+            older = previous.get(ticket.stream)
+            previous[ticket.stream] = ticket
+            if ticket.accept_cycle <= after:
+                continue
+            if ticket.response_cycle is None:
+                shown_by = self.cycle
+                continue
+            shown_by = ticket.response_cycle if shown_by is None else max(shown_by, ticket.response_cycle)
+            behind = older is not None and (older.taken_cycle is None or older.taken_cycle >= ticket.response_cycle - 1)
+            if not behind and ticket.response_cycle - 1 > ticket.accept_cycle:
+                last = ticket.response_cycle - 1
+                busy_until = last if busy_until is None else max(busy_until, last)
+
+        low = 0 if busy_until is None or busy_until < write - 2 else max(2, 2 + busy_until - write)
+        drain = idle_drain_bound(self.build.num_pages)
+        if shown_by is None:
+            # Nothing accepted since the engine was last idle at the end of an initialization
+            idle_by = self.init_done_cycle if self.init_done_cycle is not None else write
+            reason = f"no request accepted since the initialization that ended by cycle {idle_by}"
+        else:
+            idle_by = shown_by + drain
+            reason = f"last response valid at cycle {shown_by}, plus {drain} cycles of drain"
+        if busy_until is not None:
+            reason += f", engine busy in cycle {busy_until}"
+        high = 0 if idle_by <= write - 2 else 2 + max(0, idle_by - (write + 1))
+        return low, max(low, high), reason
 
     async def check_params(self) -> None:
         build = self.build
@@ -936,46 +1019,14 @@ class Env:
         self.reset_in_flight = []
 
     def note_reinit(self, cycle: int) -> None:
-        """CTRL.REINIT written in the access cycle given. The time until the
-        engine is idle is taken from the initializer's idle input."""
+        """CTRL.REINIT written in the access cycle given."""
         self.reinits.append(cycle)
         self.init_from = cycle + 1
         self.init_cause = f"REINIT write of cycle {cycle}"
         self.init_last_busy = None
         self.reinit_write = cycle
+        self.reinit_wait_range = None
         self.reinit_idle_wait = None
-
-    async def _watch_idle(self) -> None:
-        """After a REINIT the initializer waits for its idle input to be high
-        for five cycles in a row, counted from the cycle after the write. The
-        idle wait is the number of cycles before that run. The input lags the
-        engine by two cycles, and the ports show no equivalent of it."""
-        dut = self.dut
-        try:
-            idle_input = dut.u_init.i_idle
-        except AttributeError:
-            return
-        history: deque[tuple[int, bool]] = deque(maxlen=HANG_CYCLES)
-        while True:
-            await FallingEdge(dut.i_clk)
-            await ReadOnly()
-            value = idle_input.value
-            history.append((self.cycle, bool(value.is_resolvable and int(value))))
-            write = self.reinit_write
-            if write is None or self.reinit_idle_wait is not None or self.init_cause == "reset release":
-                continue
-            run_from: Optional[int] = None
-            for cycle, idle in history:
-                if cycle <= write:
-                    continue
-                if not idle:
-                    run_from = None
-                    continue
-                if run_from is None:
-                    run_from = cycle
-                if cycle - run_from + 1 == INIT_IDLE_RUN:
-                    self.reinit_idle_wait = run_from - (write + 1)
-                    break
 
     def _cover_reinits(self) -> None:
         for cycle in self.reinits:

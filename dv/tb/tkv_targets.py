@@ -47,6 +47,24 @@ def leaf_word_refill(num_pages: int) -> int:
     return REFILL_BLOCKS + summary_levels(num_pages) + REFILL_START
 
 
+def slow_refill(num_pages: int) -> int:
+    """Cycles to refill 16 blocks at two cycles a block, the walker's pace
+    with one free block in every level-1 word (39 cycles at 2^20 pages),
+    rounded up by one."""
+    return 2 * REFILL_BLOCKS + summary_levels(num_pages) + REFILL_START
+
+
+# After the last response of a REINIT's older requests the engine can still
+# drain a free map (16 cycles), refill a queue and empty the mark buffer.
+# The sum bounds the time until it is idle, as if the three ran one after
+# the other.
+MAP_DRAIN = 16
+
+
+def idle_drain_bound(num_pages: int) -> int:
+    return MAP_DRAIN + slow_refill(num_pages) + MARK_DRAIN
+
+
 def turn_hold_bound(num_streams: int, max_order: int, refills: list[int], table: bool) -> int:
     """Longest hold at the port of a request that holds the allocation turn,
     for the refill or drain time of every order it waits at and a wait for
