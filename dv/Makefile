@@ -8,7 +8,7 @@ BUILD_ROOT ?= $(ROOT_DIR)/build
 
 BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
 SWEEP_BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py sweep-names)
-TEST_MODULES := test_tkv_alloc,test_tkv_fit,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner,test_tkv_hazard,test_tkv_load,test_tkv_pool,test_tkv_regs,test_tkv_review,test_tkv_closure,test_tkv_port,test_tkv_rework,test_tkv_refill
+TEST_MODULES := test_tkv_alloc,test_tkv_fit,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner,test_tkv_hazard,test_tkv_load,test_tkv_pool,test_tkv_regs,test_tkv_review,test_tkv_closure,test_tkv_port,test_tkv_rework,test_tkv_refill,test_tkv_reinit
 
 ifeq ($(BUILD),)
 
