@@ -179,6 +179,7 @@ async def test_reinit_turn_fairness(dut):
 
     rounds = 6
     spanned = 0
+    widest = 0
     for index in range(rounds):
         traffic.start()
         await env.cycles(rng.randrange(24, 64))
@@ -196,6 +197,7 @@ async def test_reinit_turn_fairness(dut):
         await env.settle()
         spanning = [t for t in env.scoreboard.history if t.request.op in ALLOCATING and t.present_cycle is not None and t.present_cycle <= write < t.accept_cycle]
         spanned += len(spanning)
+        widest = max(widest, len({t.stream for t in in_flight}))
         dut._log.info(
             "%s: %d requests in flight on streams %s, allocations presenting on streams %s, acceptance resumed at cycle %d, "
             "%d allocations presented before the write and accepted after it",
@@ -208,6 +210,8 @@ async def test_reinit_turn_fairness(dut):
         )
     if not spanned:
         env.fail("no allocation presented before a REINIT write was accepted after it, so the turn across a rebuild was not exercised")
+    if widest < min(2, env.streams):
+        env.fail(f"no REINIT write met requests in flight on two streams, at most {widest}")
 
     # H with a wait at every order, the slowest refill and the order table
     bound = turn_hold_bound(env.streams, build.max_order, [slow_refill(build.num_pages)] * build.max_order, table=True)
