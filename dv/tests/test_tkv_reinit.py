@@ -81,6 +81,7 @@ class Rebuilds:
             cycle += 1
         self.windows.append((write, cycle))
         env.last_progress = env.cycle
+        env.dut._log.info("%s: first ready in cycle %d, %d cycles after the last STATUS read of INIT_BUSY 1", what, cycle, cycle - last_busy)
         return cycle
 
     def left_out(self, first: int, last: int) -> int:
