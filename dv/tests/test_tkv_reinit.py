@@ -52,7 +52,9 @@ class Rebuilds:
     async def finish(self, write: int, what: str) -> int:
         """Wait for the pool, check that no stream was ready or accepted from
         the cycle after the write until the last STATUS read of INIT_BUSY 1,
-        and return the first cycle after that with any ready high."""
+        and return the first cycle after that with any ready high. A ready
+        may wait for a valid, so with nothing presenting the rebuild ends
+        for H in the cycle after that read."""
         env = self.env
         timed = len(env.init_cycles)
         await env.wait_init()
@@ -77,6 +79,9 @@ class Rebuilds:
                 await RisingEdge(env.dut.i_clk)
                 env.raise_error()
             if self.port.req_ready[cycle]:
+                break
+            if not any(driver.current is not None for driver in env.drivers):
+                cycle = last_busy + 1
                 break
             cycle += 1
         self.windows.append((write, cycle))
