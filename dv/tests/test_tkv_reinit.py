@@ -80,7 +80,7 @@ class Rebuilds:
                 env.raise_error()
             if self.port.req_ready[cycle]:
                 break
-            if not any(driver.current is not None for driver in env.drivers):
+            if not presenting(env, cycle):
                 cycle = last_busy + 1
                 break
             cycle += 1
@@ -92,6 +92,18 @@ class Rebuilds:
     def left_out(self, first: int, last: int) -> int:
         """Cycles from first up to last that H does not count."""
         return sum(max(0, min(resume, last) - max(write, first)) for write, resume in self.windows)
+
+
+def presenting(env: Env, cycle: int) -> bool:
+    """Some stream presented a request in the given cycle."""
+    if any(driver.current is not None and driver.current.present_cycle <= cycle for driver in env.drivers):
+        return True
+    for ticket in reversed(env.scoreboard.history):
+        if ticket.accept_cycle is None or ticket.accept_cycle < cycle:
+            break
+        if ticket.present_cycle is not None and ticket.present_cycle <= cycle:
+            return True
+    return False
 
 
 def turn_holds(env: Env, rebuilds: Rebuilds, since: int) -> list[tuple[int, Ticket, int]]:
