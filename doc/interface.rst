@@ -345,7 +345,12 @@ therefore takes 4,245 cycles.
 
 The top-level testbench checks every initialization against this time, after
 reset and after every REINIT, and fails if ``STATUS.INIT_BUSY`` falls earlier
-or later.
+or later. Pending map and table updates and queue refills are not visible at
+the ports, so there ``W`` can only be bounded. The engine is busy in the cycle
+before a response first shows valid, unless that response waited behind an
+older one of its stream or was written at acceptance, which gives the lower
+bound. The upper bound allows the drain of a free map, a refill and a full
+mark buffer after the last response.
 
 Performance
 -----------

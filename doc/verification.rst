@@ -36,9 +36,12 @@ no stream is taken twice in three cycles unless it was alone in between.
 Fairness is counted as the interface states it, with the cycles in which the
 waiting stream holds back its own response left out. Every initialization
 and every REINIT is timed against the interface's exact figure, on both
-sides, from the STATUS reads of the test and a poll of its own. The start of
-a REINIT's rebuild is read from the initializer inside the design, so the
-wait for an idle engine is not checked from the ports.
+sides, from the STATUS reads of the test and a poll of its own. The idle wait
+``W`` of a REINIT is bounded from the ports alone (``reinit_wait_bounds`` in
+``dv/tb/tkv_env.py``). It is exact when the engine was idle before the
+write. Under traffic the upper bound adds 16 + 2 * 16 + S + 5 + 144 cycles of
+drain to the last response, far more than the 1 to 11 cycles above the lower
+bound that the runs of the chain, mid and default builds saw.
 
 ``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
 operation, order and status at the port, batch counts 1 to 16, a batch

@@ -1033,8 +1033,8 @@ async def test_reinit_with_alloc_in_write_cycle(dut):
     accepts a lone ALLOC of the top order, whose queue is stocked. On the
     idle engine the idle wait is 0. With the ALLOC the engine is busy until
     its response is written, so the wait is at least two more than the
-    cycles from the write to that response. The environment times both
-    rebuilds against W + C + 2(B+J) + 20."""
+    cycles from the write to that response, and the environment must bound
+    W from there. It times both rebuilds against W + C + 2(B+J) + 20."""
     env = await Env.create(dut, seed=711, budget=100_000, name="reinit with alloc in write cycle")
     watch = PortWatch(env)
     port = RegisterPort(env, 7111)
@@ -1077,10 +1077,13 @@ async def test_reinit_with_alloc_in_write_cycle(dut):
             dut._log.info("%s: accepted at %d, not in the write cycle, attempt %d", what, ticket.accept_cycle, attempt)
             continue
         env.expect(ticket, Status.OK)
+        # The environment times the rebuild against the range of W that the
+        # ports allow, so here we only make sure that range starts at the ALLOC.
         least = 2 + ticket.response_cycle - (write_at + 1)
-        dut._log.info("%s: response after %d cycles, idle wait %s, at least %d", what, ticket.latency, wait, least)
-        if wait is None or wait < least:
-            env.fail(f"{what}: the idle wait is {wait} cycles, and the ALLOC answered at cycle {ticket.response_cycle} gives at least {least}")
+        low = env.reinit_wait_range[0] if env.reinit_wait_range is not None else None
+        dut._log.info("%s: response after %d cycles, idle wait %s, W from %s, at least %d", what, ticket.latency, wait, low, least)
+        if low is None or low < least:
+            env.fail(f"{what}: the idle wait is bounded from {low}, and the ALLOC answered at cycle {ticket.response_cycle} gives at least {least}")
         made += 1
         if made == 2:
             break
