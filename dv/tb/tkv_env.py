@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import functools
+import inspect
 import os
 import random
 from collections import deque
@@ -550,6 +551,14 @@ class Env:
         its own initialization allowance."""
         # Hits of a test that ended before its finish are kept too
         tkv_cover.save()
+        # A plain cocotb test does not set the name, so it is taken from the
+        # calling test function, and its figures are not filed under the
+        # test that ran before it
+        frame = inspect.currentframe()
+        while frame is not None and not frame.f_code.co_name.startswith("test_"):
+            frame = frame.f_back
+        if frame is not None:
+            Env.test_name = frame.f_code.co_name
         env = cls(dut, seed, budget, name)
         Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
         env._task = cocotb.start_soon(env._run())
@@ -1223,9 +1232,11 @@ class Env:
                 figure = "batch latency behind batch"
             detail = f"{ticket.request.describe()} on stream {ticket.stream} accepted at cycle {ticket.accept_cycle}"
             self.measure(figure, ticket.latency, bound, detail)
+            detail += f", presented at cycle {ticket.present_cycle}"
             if request.op in ALLOCATING:
-                detail += f", presented at cycle {ticket.present_cycle}"
                 self.measure("valid to response", ticket.from_valid, None, detail)
+            else:
+                self.measure("free valid to response", ticket.from_valid, None, detail)
         # The wait at the port counts for refused allocations too
         for ticket in self.scoreboard.history:
             if ticket.request.op in ALLOCATING and ticket.accept_cycle is not None and ticket.present_cycle is not None:
@@ -1238,23 +1249,37 @@ class Env:
             waited, detail = self.fairness_worst
             self.measure("fairness", waited, fairness_bound(self.streams), detail)
 
-    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str) -> None:
+    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str, quiet: bool = False) -> None:
         """Cycles from taking the allocation turn to acceptance, for the
-        allocations among the tickets. The turn is taken no earlier than the
-        presentation and the cycle after the previous allocation's acceptance,
-        because no other allocation is accepted while one holds the turn. The
-        figure can only come out longer than the true hold."""
+        allocations among the tickets, against H of the state they met. The
+        turn is taken no earlier than the presentation and the cycle after
+        the previous allocation's acceptance, because no other allocation is
+        accepted while one holds the turn. The figure can only come out
+        longer than the true hold. A request that holds the turn from its
+        first valid cycle is answered within H plus the allocation bound of
+        that cycle, which is the latency that its stream sees. Requests on a
+        quiet engine wait for nothing and have figures of their own."""
         wanted = {id(t) for t in tickets}
+        if len(wanted) != len(tickets) or not tickets:
+            raise TestbenchError(f"{what}: no allocation or a repeated one given for the turn hold")
         previous = None
+        found = 0
         for ticket in sorted((t for t in self.scoreboard.history if t.accept_cycle is not None), key=lambda t: t.sequence):
             if ticket.request.op not in ALLOCATING:
                 continue
             if id(ticket) in wanted and ticket.present_cycle is not None:
+                found += 1
                 start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
                 own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start)
                 detail = f"{what}: {ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}"
-                self.measure("turn hold", ticket.accept_cycle - start - own, bound, detail)
+                suffix = ", quiet engine" if quiet else ""
+                self.measure("turn hold" + suffix, ticket.accept_cycle - start - own, bound, detail)
+                if start == ticket.present_cycle and ticket.response_cycle is not None and ticket.expected_status == Status.OK:
+                    detail += f", answered at cycle {ticket.response_cycle}"
+                    self.measure("turn valid to response" + suffix, ticket.from_valid, bound + ALLOC_BOUND, detail)
             previous = ticket.accept_cycle
+        if found != sum(1 for t in tickets if t.request.op in ALLOCATING):
+            raise TestbenchError(f"{what}: only {found} of the allocations given for the turn hold were accepted")
 
     def check_figures(self) -> None:
         """Write every figure to the results file and fail on a miss that is not listed."""

@@ -47,6 +47,17 @@ def leaf_word_refill(num_pages: int) -> int:
     return REFILL_BLOCKS + summary_levels(num_pages) + REFILL_START
 
 
+# With one free block in every level-1 word the walker takes two cycles a
+# block. The interface gives the refill time at 2^20 pages only.
+LEVEL1_WORD_REFILL = {1 << 20: 39}
+
+
+def level1_word_refill(num_pages: int) -> Optional[int]:
+    """Cycles to refill 16 blocks that sit one per level-1 word, or None
+    where the interface does not state it."""
+    return LEVEL1_WORD_REFILL.get(num_pages)
+
+
 def turn_hold_bound(num_streams: int, max_order: int, refills: list[int], table: bool) -> int:
     """Longest hold at the port of a request that holds the allocation turn,
     for the refill or drain time of every order it waits at and a wait for
@@ -70,7 +81,14 @@ FIGURES = {
     # Measured with no bound until the specification states one
     "port hold": False,
     "valid to response": False,
+    "free valid to response": False,
+    # H of the state that the test builds, and H plus the allocation bound
+    # for a request that holds the turn from its first valid cycle. On a
+    # quiet engine the request waits for nothing.
     "turn hold": False,
+    "turn valid to response": False,
+    "turn hold, quiet engine": False,
+    "turn valid to response, quiet engine": False,
 }
 
 
