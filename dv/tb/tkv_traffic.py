@@ -180,6 +180,62 @@ async def leaf_word_pool(env: Env, limit: int, avoid: tuple[int, int] = (0, 0)) 
     return pages
 
 
+async def every_leaf_word_pool(env: Env, limit: int) -> list[int]:
+    """On a drained pool, one free order-0 page in every leaf word below the
+    limit that holds an unreserved page, and every other unreserved page
+    live. The limit is a multiple of the top-order size. A word inside a
+    block of 64 pages or more is laid out as leaf_word_pool does it. A word
+    that starts with a smaller block has that block taken apart the same way,
+    or keeps it when it is one page, so the free page's buddy is live or
+    reserved. Returns the pages."""
+    await env.settle()
+    build = env.build
+    model = env.model
+    limit = min(limit, build.num_pages)
+    if limit % (1 << (build.max_order - 1)):
+        env.fail(f"the leaf-word layout needs a limit aligned to the top order, got {limit}")
+    if any(model.free_count(order) for order in range(build.max_order)):
+        env.fail("the leaf-word layout needs a drained pool")
+
+    # Only the pieces of the block just freed are free while it is taken
+    # apart, so lowest-first allocation lays every piece where it is wanted.
+    # The chosen pages stay live until the end for the same reason.
+    pages = []
+    laid = set()
+    for page, order in sorted((p, o) for p, o in model.live.items() if p < limit):
+        size = 1 << order
+        word = page // LEAF_WORD
+        if size < LEAF_WORD and word in laid:
+            continue
+        if order == 0:
+            pages.append(page)
+            laid.add(word)
+            continue
+        env.send(Request(Op.FREE, order=order, page=page), 0)
+        for base in range(page, page + size, LEAF_WORD):
+            env.send(Request(Op.BATCH, order=0, count=2), 0)
+            for level in range(1, min(size, LEAF_WORD).bit_length() - 1):
+                env.send(Request(Op.ALLOC, order=level), 0)
+            pages.append(base + 1)
+            laid.add(base // LEAF_WORD)
+        await env.settle()
+    pages.sort()
+
+    for index, page in enumerate(pages):
+        env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
+    await env.settle()
+
+    # Every word with an unreserved page holds exactly one free page
+    if model.free_blocks(0) != pages or model.capacity(1):
+        env.fail(f"the leaf-word layout left free blocks {model.free_blocks(0)[:4]} and capacity {model.capacity(1)} at order 1")
+    for base in range(0, limit, LEAF_WORD):
+        usable = any(not model.is_reserved(p) for p in range(base, base + LEAF_WORD))
+        free = sum(1 for p in pages if base <= p < base + LEAF_WORD)
+        if free != (1 if usable else 0):
+            env.fail(f"the leaf word at page {base} holds {free} free pages")
+    return pages
+
+
 class LeafWordBatches:
     """Batches of 8 on every stream and of 16 on the last one, each stream
     freeing the blocks it got back before it asks again."""

@@ -17,8 +17,8 @@ from tkv_env import (
     tkv_test,
 )
 from tkv_model import Op, Status
-from tkv_targets import leaf_word_refill, turn_hold_bound
-from tkv_traffic import carve, drain_pool, leaf_word_pool, top_blocks
+from tkv_targets import MARK_DRAIN, leaf_word_refill, level1_word_refill, turn_hold_bound
+from tkv_traffic import carve, drain_pool, every_leaf_word_pool, top_blocks
 
 # Pages given one free page per leaf word, which on the full pool would take
 # far too long to set up
@@ -231,11 +231,28 @@ async def test_bad_request(dut):
     await env.finish()
 
 
-async def scattered_batches(env: Env, pages: list[int]) -> None:
-    """Two full batches back to back over order-0 blocks spread one per word."""
+async def quiet(env: Env) -> None:
+    """Let the engine go idle after the set-up, so that the next allocation
+    waits for nothing. The longest internal work is the mark buffer's drain."""
+    await env.settle()
+    await env.cycles(2 * MARK_DRAIN)
+
+
+def turn_bounds(env: Env, refill: int) -> tuple[int, int]:
+    """H of a request that waits for nothing, and of one that waits for a
+    refill of order 0 and for the order table."""
+    build = env.build
+    unheld = turn_hold_bound(env.streams, build.max_order, [], table=False)
+    return unheld, turn_hold_bound(env.streams, build.max_order, [refill], table=True)
+
+
+async def scattered_batches(env: Env, pages: list[int], refill: int, layout: str) -> None:
+    """Two full batches back to back over order-0 blocks spread one per word.
+    The older one finds its blocks in the queue, and the younger one holds the
+    turn while the walker refills the queue."""
     for index, page in enumerate(pages):
         env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
-    await env.settle()
+    await quiet(env)
     if env.model.free_blocks(0) != sorted(pages):
         env.fail("the scattered order-0 blocks are not the only free blocks")
     first = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
@@ -244,18 +261,25 @@ async def scattered_batches(env: Env, pages: list[int]) -> None:
     older, younger = sorted([first, second], key=lambda t: t.sequence)
     env.expect(older, Status.OK, sorted(pages)[:BATCH_MAX])
     env.expect(younger, Status.OK, sorted(pages)[BATCH_MAX : 2 * BATCH_MAX])
+    unheld, held = turn_bounds(env, refill)
+    env.measure_turn_holds([older], unheld, f"{layout}, batch on a quiet engine", quiet=True)
+    env.measure_turn_holds([younger], held, f"{layout}, batch behind a batch")
     env.dut._log.info(
-        "scattered batches from page %d: latencies %d and %d cycles, accepted %d cycles apart",
+        "scattered batches from page %d: latencies %d and %d cycles, accepted %d cycles apart, valid to response %d and %d, H %d and %d",
         min(pages),
         older.latency,
         younger.latency,
         younger.accept_cycle - older.accept_cycle,
+        older.from_valid,
+        younger.from_valid,
+        unheld,
+        held,
     )
 
 
 @tkv_test()
 async def test_batch_scattered(dut):
-    """Batches whose blocks sit one per leaf word, and one per summary word."""
+    """Batches whose blocks sit one per leaf word, and one per level-1 word."""
     env = await Env.create(dut, seed=17, budget=400_000, name="batch scattered")
     build = env.build
     word = 64
@@ -269,12 +293,15 @@ async def test_batch_scattered(dut):
     pages = [p for p, o in sorted(env.model.live.items()) if o == 0 and p % word == 1 and env.model.live.get(p - 1) == 0]
     if len(pages) < wanted:
         env.fail(f"only {len(pages)} order-0 blocks at pages 64i+1 with a live buddy")
-    await scattered_batches(env, pages[:wanted])
+    await scattered_batches(env, pages[:wanted], leaf_word_refill(build.num_pages), "one block in each of 32 leaf words")
     await env.restart()
 
-    # Order-0 blocks at pages 4096i, which needs 2^17 pages
+    # Order-0 blocks at pages 4096i, one in each level-1 word, which needs 2^17 pages
     summary = word * word
     if build.num_pages >= wanted * summary:
+        refill = level1_word_refill(build.num_pages)
+        if refill is None:
+            env.fail(f"the interface gives no refill time for one block per level-1 word at {build.num_pages} pages")
         await drain_pool(env)
         pages = []
         for index in range(wanted):
@@ -283,33 +310,53 @@ async def test_batch_scattered(dut):
             env.expect(await env.do(Request(Op.ALLOC, order=0)), Status.OK, [buddy])
             await drain_pool(env)
             pages.append(block)
-        await scattered_batches(env, pages)
+        await scattered_batches(env, pages, refill, "one block in each of 32 level-1 words")
     else:
-        dut._log.info("one block per summary word needs %d pages, so that layout is not run on this build", wanted * summary)
+        dut._log.info("one block per level-1 word needs %d pages, so that layout is not run on this build", wanted * summary)
     await env.restart()
 
-    # One free page in every leaf word, taken by full batches back to back
+    # One free page in every leaf word that has an unreserved page
     await drain_pool(env)
-    pages = await leaf_word_pool(env, LEAF_WORD_POOL_LIMIT)
+    pages = await every_leaf_word_pool(env, LEAF_WORD_POOL_LIMIT)
     batches = len(pages) // BATCH_MAX
-    if batches < 2:
+    if batches < 3:
         env.fail(f"only {len(pages)} leaf words could be given a free page")
-    tickets = [env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), index % env.streams) for index in range(batches)]
+    await quiet(env)
+    unheld, held = turn_bounds(env, leaf_word_refill(build.num_pages))
+    layout = f"one free page in each of {len(pages)} leaf words"
+
+    # A batch on the quiet engine, then one that rises once it is accepted,
+    # so that it holds the turn from its first valid cycle and waits for the walker
+    first = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    while first.accept_cycle is None:
+        await env.cycles(1)
+    second = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 1 % env.streams)
     await env.settle()
+
+    # The rest back to back on every stream, so the turn passes between them
+    rest = [env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), index % env.streams) for index in range(batches - 2)]
+    await env.settle()
+    tickets = [first, second] + rest
     taken = []
     for ticket in sorted(tickets, key=lambda t: t.sequence):
         env.expect(ticket, Status.OK)
         taken.extend(ticket.pages)
     if taken != pages[: batches * BATCH_MAX]:
         env.fail(f"batches over one free page per leaf word returned {taken[:4]}, expected {pages[:4]}")
-    bound = turn_hold_bound(env.streams, build.max_order, [leaf_word_refill(build.num_pages)], table=True)
-    env.measure_turn_holds(tickets, bound, "full batches over one free page per leaf word")
+    if second.present_cycle != first.accept_cycle + 1:
+        env.fail(f"the second batch rose at cycle {second.present_cycle}, not in the cycle after the first one's acceptance at {first.accept_cycle}")
+    env.measure_turn_holds([first], unheld, f"{layout}, batch on a quiet engine", quiet=True)
+    env.measure_turn_holds([second], held, f"{layout}, batch right behind it")
+    env.measure_turn_holds(rest, held, f"{layout}, full batches back to back")
     dut._log.info(
-        "%d batches over %d leaf words below page %d: port hold %s, latency %s cycles",
+        "%d batches over %d leaf words below page %d, H %d and %d: port hold %s, valid to response %s, latency %s cycles",
         batches,
         len(pages),
         min(LEAF_WORD_POOL_LIMIT, build.num_pages),
+        unheld,
+        held,
         [t.port_hold for t in tickets],
+        [t.from_valid for t in tickets],
         [t.latency for t in tickets],
     )
     await env.restart()
