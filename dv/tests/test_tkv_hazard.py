@@ -8,7 +8,7 @@ import tkv_cover
 from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_helpers import lane, make_live, make_region, usable_region
 from tkv_model import Op, Status
-from tkv_targets import ALLOC_BOUND, DELAY_BOUND, leaf_word_refill, turn_hold_bound
+from tkv_targets import ALLOC_BOUND, DELAY_BOUND, fairness_bound, leaf_word_refill, turn_hold_bound
 from tkv_traffic import LeafWordBatches, drain_pool, leaf_word_pool
 
 
@@ -193,10 +193,73 @@ async def test_full_pool_free_then_alloc(dut):
     await env.finish()
 
 
+class SmallAllocsBesideBatch:
+    """Single order-0 ALLOCs back to back on every stream but the last, each
+    block freed by its stream once it comes back, beside batches of 16 on the
+    last stream, which frees its blocks before it asks again. The small
+    streams go on until the last batch of 16 is answered."""
+
+    def __init__(self, env: Env, rounds: int):
+        self.env = env
+        self.rounds = rounds
+        self.wide = env.streams - 1
+        self.owed: list[list[int]] = [[] for _ in range(env.streams)]
+        self.issued = 0
+        self.last = None
+        self.answered = True
+
+    @property
+    def finished(self) -> bool:
+        return self.issued >= self.rounds and self.answered
+
+    def on_response(self, ticket: Ticket) -> None:
+        if ticket.request.op in (Op.ALLOC, Op.BATCH) and ticket.status == Status.OK:
+            self.owed[ticket.stream].extend(ticket.pages)
+        if ticket.request is self.last:
+            self.answered = True
+
+    def source(self, stream: int):
+        if self.owed[stream]:
+            return Request(Op.FREE, order=0, page=self.owed[stream].pop(), gap=0)
+        if stream == self.wide:
+            if self.issued < self.rounds and self.answered:
+                self.issued += 1
+                self.answered = False
+                self.last = Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0)
+                return self.last
+            if self.issued < self.rounds:
+                return None
+        elif not self.finished:
+            return Request(Op.ALLOC, order=0, gap=0)
+        self.env.drivers[stream].source = None
+        return None
+
+    def start(self) -> None:
+        self.env.listeners.append(self.on_response)
+        for driver in self.env.drivers:
+            driver.source = self.source
+
+    def stop(self) -> None:
+        for driver in self.env.drivers:
+            driver.source = None
+        if self.on_response in self.env.listeners:
+            self.env.listeners.remove(self.on_response)
+
+
+async def return_owed(env: Env, owed: list[list[int]]) -> None:
+    """Frees of blocks returned after the source stopped."""
+    while any(owed):
+        for stream in range(env.streams):
+            while owed[stream]:
+                env.send(Request(Op.FREE, order=0, page=owed[stream].pop()), stream)
+        await env.settle()
+
+
 @tkv_test()
 async def test_batch_not_starved(dut):
     """The last stream asks for a batch of 16 while the others keep taking
-    batches of 8 from a pool with one free page per 64-page word."""
+    batches of 8 from a pool with one free page per 64-page word, and then
+    while they keep taking single blocks and freeing them."""
     env = await Env.create(dut, seed=64, budget=600_000, name="batch not starved")
     build = env.build
     if env.streams < 2:
@@ -221,12 +284,7 @@ async def test_batch_not_starved(dut):
     await env.settle()
     bound = turn_hold_bound(env.streams, build.max_order, [leaf_word_refill(build.num_pages)], table=True)
     env.measure_turn_holds(env.scoreboard.history[start:], bound, "batches of 8 and 16 over one free page per leaf word")
-    # Frees of blocks returned after the source stopped
-    while any(batches.owed):
-        for stream in range(env.streams):
-            while batches.owed[stream]:
-                env.send(Request(Op.FREE, order=0, page=batches.owed[stream].pop()), stream)
-        await env.settle()
+    await return_owed(env, batches.owed)
     batches.stop()
 
     wide_batches = [t for t in env.scoreboard.history if t.stream == wide and t.request.op == Op.BATCH and t.request.count == BATCH_MAX]
@@ -237,6 +295,53 @@ async def test_batch_not_starved(dut):
     if env.streams > 1:
         tkv_cover.hit("review.S4")
     await env.check_free_counts()
+
+    # Single blocks and their frees on the other streams, which keep taking
+    # queue entries away from the batch of 16
+    if env.streams > 1:
+        if env.model.free_blocks(0) != [base + 64 * w + 1 for w in range(words)]:
+            env.fail("the batches did not give back every page of the leaf-word layout")
+        small = SmallAllocsBesideBatch(env, rounds=8)
+        start = len(env.scoreboard.history)
+        small.start()
+        await env.settle()
+        phase = env.scoreboard.history[start:]
+        env.measure_turn_holds(phase, bound, "batches of 16 beside single allocations and frees over one free page per leaf word")
+        await return_owed(env, small.owed)
+        small.stop()
+
+        # Responses are taken at once, so every allocation of another stream
+        # accepted after the first cycle of a batch counts against it
+        wide_batches = [t for t in phase if t.stream == small.wide and t.request.op == Op.BATCH]
+        if len(wide_batches) != small.rounds:
+            env.fail(f"{len(wide_batches)} batches of 16 accepted, {small.rounds} presented")
+        passed = []
+        for ticket in wide_batches:
+            others = [
+                t for t in phase if t.stream != ticket.stream and t.request.op in (Op.ALLOC, Op.BATCH) and ticket.present_cycle < t.accept_cycle < ticket.accept_cycle
+            ]
+            passed.append(len(others))
+            detail = (
+                f"batch of 16 on stream {ticket.stream} presented at cycle {ticket.present_cycle} and accepted at cycle "
+                f"{ticket.accept_cycle}, passed by {len(others)} single allocations"
+            )
+            env.measure("fairness", len(others), fairness_bound(env.streams), detail)
+        frees = sum(1 for t in phase if t.request.op == Op.FREE and t.stream != small.wide)
+        allocs = sum(1 for t in phase if t.request.op == Op.ALLOC)
+        dut._log.info(
+            "batches of 16 beside %d single allocations and %d frees: %s OK, port hold %s, valid to response %s, passed by %s",
+            allocs,
+            frees,
+            sum(t.status == Status.OK for t in wide_batches),
+            [t.port_hold for t in wide_batches],
+            [t.from_valid for t in wide_batches],
+            passed,
+        )
+        if not any(t.status == Status.OK for t in wide_batches):
+            env.fail("no batch of 16 beside the single allocations was answered OK")
+        if not any(passed) and max(t.port_hold for t in wide_batches) <= turn_hold_bound(env.streams, build.max_order, [], table=False):
+            env.fail("the single allocations never held a batch of 16 back, so the case was not reached")
+        await env.check_free_counts()
     await env.restart()
     await env.finish()
 
