@@ -1249,7 +1249,7 @@ class Env:
             waited, detail = self.fairness_worst
             self.measure("fairness", waited, fairness_bound(self.streams), detail)
 
-    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str, quiet: bool = False) -> None:
+    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str, state: str = "") -> None:
         """Cycles from taking the allocation turn to acceptance, for the
         allocations among the tickets, against H of the state they met. The
         turn is taken no earlier than the presentation and the cycle after
@@ -1257,8 +1257,8 @@ class Env:
         accepted while one holds the turn. The figure can only come out
         longer than the true hold. A request that holds the turn from its
         first valid cycle is answered within H plus the allocation bound of
-        that cycle, which is the latency that its stream sees. Requests on a
-        quiet engine wait for nothing and have figures of their own."""
+        that cycle, which is the latency that its stream sees. A state with
+        a bound of its own, such as a quiet engine, names its own figures."""
         wanted = {id(t) for t in tickets}
         if len(wanted) != len(tickets) or not tickets:
             raise TestbenchError(f"{what}: no allocation or a repeated one given for the turn hold")
@@ -1272,7 +1272,7 @@ class Env:
                 start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
                 own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start)
                 detail = f"{what}: {ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}"
-                suffix = ", quiet engine" if quiet else ""
+                suffix = f", {state}" if state else ""
                 self.measure("turn hold" + suffix, ticket.accept_cycle - start - own, bound, detail)
                 if start == ticket.present_cycle and ticket.response_cycle is not None and ticket.expected_status == Status.OK:
                     detail += f", answered at cycle {ticket.response_cycle}"

@@ -84,11 +84,14 @@ FIGURES = {
     "free valid to response": False,
     # H of the state that the test builds, and H plus the allocation bound
     # for a request that holds the turn from its first valid cycle. On a
-    # quiet engine the request waits for nothing.
+    # quiet engine the request waits for nothing, and over one free block
+    # per level-1 word the refill takes longer.
     "turn hold": False,
     "turn valid to response": False,
     "turn hold, quiet engine": False,
     "turn valid to response, quiet engine": False,
+    "turn hold, level-1 words": False,
+    "turn valid to response, level-1 words": False,
 }
 
 

@@ -246,7 +246,7 @@ def turn_bounds(env: Env, refill: int) -> tuple[int, int]:
     return unheld, turn_hold_bound(env.streams, build.max_order, [refill], table=True)
 
 
-async def scattered_batches(env: Env, pages: list[int], refill: int, layout: str) -> None:
+async def scattered_batches(env: Env, pages: list[int], refill: int, layout: str, state: str = "") -> None:
     """Two full batches back to back over order-0 blocks spread one per word.
     The older one finds its blocks in the queue, and the younger one holds the
     turn while the walker refills the queue."""
@@ -262,8 +262,8 @@ async def scattered_batches(env: Env, pages: list[int], refill: int, layout: str
     env.expect(older, Status.OK, sorted(pages)[:BATCH_MAX])
     env.expect(younger, Status.OK, sorted(pages)[BATCH_MAX : 2 * BATCH_MAX])
     unheld, held = turn_bounds(env, refill)
-    env.measure_turn_holds([older], unheld, f"{layout}, batch on a quiet engine", quiet=True)
-    env.measure_turn_holds([younger], held, f"{layout}, batch behind a batch")
+    env.measure_turn_holds([older], unheld, f"{layout}, batch on a quiet engine", state="quiet engine")
+    env.measure_turn_holds([younger], held, f"{layout}, batch behind a batch", state)
     env.dut._log.info(
         "scattered batches from page %d: latencies %d and %d cycles, accepted %d cycles apart, valid to response %d and %d, H %d and %d",
         min(pages),
@@ -310,7 +310,7 @@ async def test_batch_scattered(dut):
             env.expect(await env.do(Request(Op.ALLOC, order=0)), Status.OK, [buddy])
             await drain_pool(env)
             pages.append(block)
-        await scattered_batches(env, pages, refill, "one block in each of 32 level-1 words")
+        await scattered_batches(env, pages, refill, "one block in each of 32 level-1 words", "level-1 words")
     else:
         dut._log.info("one block per level-1 word needs %d pages, so that layout is not run on this build", wanted * summary)
     await env.restart()
@@ -345,7 +345,7 @@ async def test_batch_scattered(dut):
         env.fail(f"batches over one free page per leaf word returned {taken[:4]}, expected {pages[:4]}")
     if second.present_cycle != first.accept_cycle + 1:
         env.fail(f"the second batch rose at cycle {second.present_cycle}, not in the cycle after the first one's acceptance at {first.accept_cycle}")
-    env.measure_turn_holds([first], unheld, f"{layout}, batch on a quiet engine", quiet=True)
+    env.measure_turn_holds([first], unheld, f"{layout}, batch on a quiet engine", state="quiet engine")
     env.measure_turn_holds([second], held, f"{layout}, batch right behind it")
     env.measure_turn_holds(rest, held, f"{layout}, full batches back to back")
     dut._log.info(
