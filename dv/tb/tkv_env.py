@@ -124,6 +124,7 @@ def tkv_test(**options):
         async def run(dut):
             test = function.__name__
             Env.test_name = test
+            Env.current = None
             build = current().name
             listed = known_miss(test, build, "responses")
             try:
@@ -135,6 +136,11 @@ def tkv_test(**options):
                     raise
                 record(Outcome(test, "responses", 1, 0, "known"))
                 dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
+                # The figures of the responses seen before the failure still
+                # count, unless the test wrote them before it failed
+                if Env.current is not None and not Env.current.figures_written:
+                    Env.current.measure_latencies()
+                    Env.current.check_figures()
                 return
             finally:
                 tkv_cover.save(test)
@@ -468,6 +474,8 @@ class Env:
     """Clock, reset, stream agents, scoreboard, watchdog and figures."""
 
     test_name = "unnamed"
+    # Environment of the running test, for the figures of a known failure
+    current: Optional["Env"] = None
 
     def __init__(self, dut, seed: int, budget: int, name: str):
         self.dut = dut
@@ -493,6 +501,7 @@ class Env:
         self.listeners: list[Callable[[Ticket], None]] = []
         # Worst value of every figure the test measured, with what showed it
         self.figures: dict[str, tuple[float, float, str]] = {}
+        self.figures_written = False
 
         build = self.build
         self.streams = build.num_streams
@@ -560,6 +569,7 @@ class Env:
         if frame is not None:
             Env.test_name = frame.f_code.co_name
         env = cls(dut, seed, budget, name)
+        Env.current = env
         Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
         env._task = cocotb.start_soon(env._run())
         await env.reset()
@@ -1286,6 +1296,7 @@ class Env:
         log = self.dut._log
         test = self.test_name
         build = self.build.name
+        self.figures_written = True
         misses = []
         for figure, (value, bound, detail) in self.figures.items():
             outcome = judge(test, build, figure, value, bound)
