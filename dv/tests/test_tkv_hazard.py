@@ -317,6 +317,8 @@ async def test_batch_not_starved(dut):
             env.fail(f"{len(wide_batches)} batches of 16 accepted, {small.rounds} presented")
         passed = []
         for ticket in wide_batches:
+            if ticket.own_held:
+                env.fail(f"stream {ticket.stream} held its own response back for {ticket.own_held} cycles, which the count of allocations that passed it does not leave out")
             others = [
                 t for t in phase if t.stream != ticket.stream and t.request.op in (Op.ALLOC, Op.BATCH) and ticket.present_cycle < t.accept_cycle < ticket.accept_cycle
             ]
