@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import functools
+import inspect
 import os
 import random
 from collections import deque
@@ -123,6 +124,7 @@ def tkv_test(**options):
         async def run(dut):
             test = function.__name__
             Env.test_name = test
+            Env.current = None
             build = current().name
             listed = known_miss(test, build, "responses")
             try:
@@ -134,6 +136,11 @@ def tkv_test(**options):
                     raise
                 record(Outcome(test, "responses", 1, 0, "known"))
                 dut._log.warning("KNOWN ISSUE %s on %s (%s): %s", test, build, listed.reason, error)
+                # The figures of the responses seen before the failure still
+                # count, unless the test wrote them before it failed
+                if Env.current is not None and not Env.current.figures_written:
+                    Env.current.measure_latencies()
+                    Env.current.check_figures()
                 return
             finally:
                 tkv_cover.save(test)
@@ -467,6 +474,8 @@ class Env:
     """Clock, reset, stream agents, scoreboard, watchdog and figures."""
 
     test_name = "unnamed"
+    # Environment of the running test, for the figures of a known failure
+    current: Optional["Env"] = None
 
     def __init__(self, dut, seed: int, budget: int, name: str):
         self.dut = dut
@@ -492,6 +501,7 @@ class Env:
         self.listeners: list[Callable[[Ticket], None]] = []
         # Worst value of every figure the test measured, with what showed it
         self.figures: dict[str, tuple[float, float, str]] = {}
+        self.figures_written = False
 
         build = self.build
         self.streams = build.num_streams
@@ -553,7 +563,16 @@ class Env:
         its own initialization allowance."""
         # Hits of a test that ended before its finish are kept too
         tkv_cover.save()
+        # A plain cocotb test does not set the name, so it is taken from the
+        # calling test function, and its figures are not filed under the
+        # test that ran before it
+        frame = inspect.currentframe()
+        while frame is not None and not frame.f_code.co_name.startswith("test_"):
+            frame = frame.f_back
+        if frame is not None:
+            Env.test_name = frame.f_code.co_name
         env = cls(dut, seed, budget, name)
+        Env.current = env
         Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
         env._task = cocotb.start_soon(env._run())
         await env.reset()
@@ -1274,9 +1293,11 @@ class Env:
                 figure = "batch latency behind batch"
             detail = f"{ticket.request.describe()} on stream {ticket.stream} accepted at cycle {ticket.accept_cycle}"
             self.measure(figure, ticket.latency, bound, detail)
+            detail += f", presented at cycle {ticket.present_cycle}"
             if request.op in ALLOCATING:
-                detail += f", presented at cycle {ticket.present_cycle}"
                 self.measure("valid to response", ticket.from_valid, None, detail)
+            else:
+                self.measure("free valid to response", ticket.from_valid, None, detail)
         # The wait at the port counts for refused allocations too
         for ticket in self.scoreboard.history:
             if ticket.request.op in ALLOCATING and ticket.accept_cycle is not None and ticket.present_cycle is not None:
@@ -1289,29 +1310,44 @@ class Env:
             waited, detail = self.fairness_worst
             self.measure("fairness", waited, fairness_bound(self.streams), detail)
 
-    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str) -> None:
+    def measure_turn_holds(self, tickets: list[Ticket], bound: int, what: str, state: str = "") -> None:
         """Cycles from taking the allocation turn to acceptance, for the
-        allocations among the tickets. The turn is taken no earlier than the
-        presentation and the cycle after the previous allocation's acceptance,
-        because no other allocation is accepted while one holds the turn. The
-        figure can only come out longer than the true hold."""
+        allocations among the tickets, against H of the state they met. The
+        turn is taken no earlier than the presentation and the cycle after
+        the previous allocation's acceptance, because no other allocation is
+        accepted while one holds the turn. The figure can only come out
+        longer than the true hold. A request that holds the turn from its
+        first valid cycle is answered within H plus the allocation bound of
+        that cycle, which is the latency that its stream sees. A state with
+        a bound of its own, such as a quiet engine, names its own figures."""
         wanted = {id(t) for t in tickets}
+        if len(wanted) != len(tickets) or not tickets:
+            raise TestbenchError(f"{what}: no allocation or a repeated one given for the turn hold")
         previous = None
+        found = 0
         for ticket in sorted((t for t in self.scoreboard.history if t.accept_cycle is not None), key=lambda t: t.sequence):
             if ticket.request.op not in ALLOCATING:
                 continue
             if id(ticket) in wanted and ticket.present_cycle is not None:
+                found += 1
                 start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
                 own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start)
                 detail = f"{what}: {ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}"
-                self.measure("turn hold", ticket.accept_cycle - start - own, bound, detail)
+                suffix = f", {state}" if state else ""
+                self.measure("turn hold" + suffix, ticket.accept_cycle - start - own, bound, detail)
+                if start == ticket.present_cycle and ticket.response_cycle is not None and ticket.expected_status == Status.OK:
+                    detail += f", answered at cycle {ticket.response_cycle}"
+                    self.measure("turn valid to response" + suffix, ticket.from_valid, bound + ALLOC_BOUND, detail)
             previous = ticket.accept_cycle
+        if found != sum(1 for t in tickets if t.request.op in ALLOCATING):
+            raise TestbenchError(f"{what}: only {found} of the allocations given for the turn hold were accepted")
 
     def check_figures(self) -> None:
         """Write every figure to the results file and fail on a miss that is not listed."""
         log = self.dut._log
         test = self.test_name
         build = self.build.name
+        self.figures_written = True
         misses = []
         for figure, (value, bound, detail) in self.figures.items():
             outcome = judge(test, build, figure, value, bound)
