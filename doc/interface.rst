@@ -146,8 +146,9 @@ block in every leaf word, or up to 16 in one word, ``R = 16 + S + 5``, where
 ``S`` is the number of summary levels above the order-0 leaf of
 NUM_PAGES/64 words (divided by 64, rounding up, until one word is left).
 ``S`` is 1 at 2^12 pages, 2 from 2^13 to 2^18 and 3 at 2^19 and 2^20, so
-``R`` is 22, 23 and 24 cycles. With one free block in every level-1 word the
-walker takes two cycles a block (39 cycles at 2^20 pages). ``t`` is 1
+``R`` is 22, 23 and 24 cycles. With one free block in every level-1 word (a
+word of the first summary level, which covers 64 leaf words or 4,096 pages at
+order 0) the walker takes two cycles a block (39 cycles at 2^20 pages). ``t`` is 1
 when it waits for the order table, whose mark buffer of at most 9 entries
 of 16 words drains one word per cycle. Once the block holds the request at an
 order it accepts no FREE that probes that order until the request is
@@ -155,7 +156,9 @@ accepted, so no order comes back. ``3`` covers the registered inputs, the
 grant and one FREE granted in the cycle in which the wait starts, and
 ``NUM_STREAMS - 1`` the FREEs of other streams that the arbiter may grant
 before it once it can go. A request that waits for nothing is accepted within
-``3 + (NUM_STREAMS - 1)`` cycles of taking the turn.
+``3 + (NUM_STREAMS - 1)`` cycles of taking the turn, and a request that holds
+the turn from its first valid cycle is answered within ``H + 20`` cycles of
+it.
 
 A REINIT does not restart the allocation turn. A request that still presents
 when acceptance stops keeps its place, and the count of ALLOC or BATCH

@@ -25,8 +25,13 @@ edges, a pool that is reserved whole, and a build compiled and run from a
 random initial state. ``make -C dv targets`` prints every figure with its
 bound. Latency is counted from the accepting edge to the first cycle with the
 response valid. The tests also measure the wait at the port and the time from
-the first cycle of ``i_req_valid`` to the response, and they check the hold of
-the allocation turn against the bound ``H`` of ``interface.rst``.
+the first cycle of ``i_req_valid`` to the response, for frees as well as
+allocations. They check the hold of the allocation turn against ``H`` of
+``interface.rst`` for the state that the test builds, and the time from valid
+to response of a request that holds the turn from its first valid cycle
+against ``H`` plus 20. ``test_batch_scattered`` builds one free page in every
+leaf word, and on the default build one free block in each of 32 level-1
+words.
 
 The environment also checks the port rules of the interface at every
 acceptance: the ready is registered, a request that rises beside another
