@@ -278,6 +278,9 @@ module tkv_frontend
   logic      [    MAX_ORDER-1:0]                 stocked_r;
   left_t     [    MAX_ORDER-1:0]                 room_left;
   logic                                          spare_full;
+  logic                                          spare_full_before;
+  logic                                          acc_free;
+  logic                                          repeat_room;
 
   // Holds and turns
   logic      [  NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
@@ -378,14 +381,34 @@ module tkv_frontend
 
   // Room left after the request in acceptance
   always_comb begin
-    spare_full = 1'b1;
+    spare_full        = 1'b1;
+    spare_full_before = 1'b1;
     for (int j = 0; j < MAX_ORDER; j++) begin
       room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
       if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
         spare_full = 1'b0;
       end
+      if (!stocked_r[j] && (spare_r[j] < spare_t'(TKV_BATCH_MAX))) begin
+        spare_full_before = 1'b0;
+      end
     end
   end
+
+  // Room for a repeat
+  //
+  // A FREE in acceptance takes a queued block only where its buddy is free
+  // and queued, so we leave its claim out of the repeat test. The request
+  // taken on the repeat then waits inside for at most one block of refill at
+  // each order that the FREE probes, within its latency bound, and the claim
+  // still holds every later request.
+  always_comb begin
+    acc_free = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      acc_free |= acc_select[s] && dec_r[s].free;
+    end
+  end
+
+  assign repeat_room = acc_free ? spare_full_before : spare_full;
 
   // Claims
   //
@@ -575,7 +598,7 @@ module tkv_frontend
       // stops a repeat for a stream that dropped its valid in reset, while
       // this unit still runs, from raising a second ready.
       repeat_grant[s] = ready_r[s] && i_req_valid[s] && i_accept_en && !repeat_r && alone[s] &&
-          spare_full && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+          repeat_room && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
     end
   end
 
