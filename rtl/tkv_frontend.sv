@@ -483,6 +483,9 @@ module tkv_frontend
   //
   // The orders collect for as long as the same request owns the turn. A new
   // owner starts from its own wait, and the bits fall a cycle after it leaves.
+  // Nothing is kept while acceptance is stopped, because the rebuild keeps
+  // every map busy and would hold FREEs after it for orders that the owner no
+  // longer waits for.
   always_comb begin
     logic keep;
     o_short        = '0;
@@ -499,6 +502,10 @@ module tkv_frontend
     if (keep) begin
       wait_nxt       = wait_nxt | wait_r;
       wait_table_nxt = wait_table_nxt || wait_table_r;
+    end
+    if (!i_accept_en) begin
+      wait_nxt       = '0;
+      wait_table_nxt = 1'b0;
     end
   end
 
