@@ -528,6 +528,7 @@ module tkv_frontend
       .i_rst_n  (i_rst_n),
       .i_req    (eligible),
       .i_advance(1'b1),
+      .i_restore(grant_dropped),
       .o_grant  (arb_grant)
   );
 
@@ -613,9 +614,9 @@ module tkv_frontend
 
   // The turn moves past every stream granted an allocation, and past a
   // repeat, whose request is not known yet. A grant whose ready is dropped by
-  // i_accept_en was never taken, so the pointer goes back to where it stood
-  // before that grant. Otherwise the stream would lose its turn across a
-  // REINIT.
+  // i_accept_en was never taken, so the turn and the arbiter's own pointer go
+  // back to where they stood before that grant. Otherwise the stream would
+  // lose its place across a REINIT.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       known_turn[s] = dec_r[s].turn;

@@ -10,11 +10,13 @@ module tkv_rr_arb #(
     input  logic         i_rst_n,
     input  logic [N-1:0] i_req,
     input  logic         i_advance,
+    input  logic         i_restore,
     output logic [N-1:0] o_grant
 );
 
   // Requesters that come before the lowest one of the rest
   logic [N-1:0] above_r;
+  logic [N-1:0] above_before_r;
   logic [N-1:0] above_nxt;
   logic [N-1:0] upper_req;
   logic [N-1:0] upper_grant;
@@ -46,11 +48,19 @@ module tkv_rr_arb #(
     end
   end
 
+  // A restore takes the priority back to where it stood a cycle before, for
+  // a grant that was never taken
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      above_r <= '1;
-    end else if (i_advance && (i_req != '0)) begin
-      above_r <= above_nxt;
+      above_r        <= '1;
+      above_before_r <= '1;
+    end else begin
+      above_before_r <= above_r;
+      if (i_restore) begin
+        above_r <= above_before_r;
+      end else if (i_advance && (i_req != '0)) begin
+        above_r <= above_nxt;
+      end
     end
   end
 

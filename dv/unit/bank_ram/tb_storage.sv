@@ -32,6 +32,7 @@ module tb_storage #(
     // Arbiter: N 5
     input logic [4:0] arb_req,
     input logic arb_advance,
+    input logic arb_restore,
     output logic [4:0] arb_grant
 );
 
@@ -99,6 +100,7 @@ module tb_storage #(
       .i_rst_n(i_rst_n),
       .i_req(arb_req),
       .i_advance(arb_advance),
+      .i_restore(arb_restore),
       .o_grant(arb_grant)
   );
 

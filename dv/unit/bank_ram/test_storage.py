@@ -138,6 +138,7 @@ async def reset(dut):
     dut.fifo_in.value = 0
     dut.arb_req.value = 0
     dut.arb_advance.value = 0
+    dut.arb_restore.value = 0
     for _ in range(4):
         await RisingEdge(dut.i_clk)
     await FallingEdge(dut.i_clk)
@@ -345,14 +346,17 @@ async def rr_arb_random(dut):
     n = 5
     rng = random.Random("arb")
     await reset(dut)
-    pointer = 0
+    pointer = before = 0
     wins = [0] * n
+    restores = 0
     for cycle in range(600):
         await FallingEdge(dut.i_clk)
         req = rng.getrandbits(n) if rng.random() < 0.8 else (1 << n) - 1
         advance = rng.random() < 0.7
+        restore = rng.random() < 0.1
         dut.arb_req.value = req
         dut.arb_advance.value = int(advance)
+        dut.arb_restore.value = int(restore)
         await Timer(1, unit="ns")
         winner = None
         for k in range(n):
@@ -362,8 +366,14 @@ async def rr_arb_random(dut):
                 break
         expected = 0 if winner is None else 1 << winner
         assert int(dut.arb_grant.value) == expected, f"cycle {cycle}: grant"
-        if winner is not None:
-            if advance:
-                pointer = (winner + 1) % n
-                wins[winner] += 1
+        # A restore takes the pointer back to its value of the cycle before
+        previous = pointer
+        if restore:
+            pointer = before
+            restores += 1
+        elif winner is not None and advance:
+            pointer = (winner + 1) % n
+            wins[winner] += 1
+        before = previous
     assert min(wins) > 20
+    assert restores > 20
