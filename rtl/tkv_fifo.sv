@@ -56,14 +56,14 @@ module tkv_fifo #(
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data       = mem_r[rd_ptr_r];
 
   // Entry behind the head
   assign o_next_valid = (count_r >= COUNT_W'(2));
   assign o_next_data  = mem_r[ptr_next(rd_ptr_r)];
-  assign o_full  = (count_r == COUNT_W'(DEPTH));
-  assign o_empty = (count_r == '0);
-  assign o_count = count_r;
+  assign o_full       = (count_r == COUNT_W'(DEPTH));
+  assign o_empty      = (count_r == '0);
+  assign o_count      = count_r;
 
 `ifndef SYNTHESIS
   a_no_push_when_full :

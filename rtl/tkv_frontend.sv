@@ -736,17 +736,17 @@ module tkv_frontend
       .WIDTH($bits(op_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_issue_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push),
-      .i_data (push_op),
-      .o_full (queue_full),
-      .i_pop  (i_op_pop),
-      .o_data (o_op),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (push),
+      .i_data      (push_op),
+      .o_full      (queue_full),
+      .i_pop       (i_op_pop),
+      .o_data      (o_op),
       .o_next_valid(o_op_next_valid),
       .o_next_data (o_op_next),
-      .o_empty(queue_empty),
-      .o_count(queue_count)
+      .o_empty     (queue_empty),
+      .o_count     (queue_count)
   );
 
   assign o_op_valid  = !queue_empty;

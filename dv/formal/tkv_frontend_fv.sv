@@ -67,10 +67,10 @@ module tkv_frontend_fv
   logic                                                          idle;
 
   // Issue queue outputs for the early read, unused here
-  logic op_next_valid;
-  op_t  op_next;
-  logic push_free;
-  op_t  push_op;
+  logic                                                          op_next_valid;
+  op_t                                                           op_next;
+  logic                                                          push_free;
+  op_t                                                           push_op;
 
   tkv_frontend #(
       .NUM_PAGES  (NUM_PAGES),
@@ -79,41 +79,41 @@ module tkv_frontend_fv
       .TAG_W      (TAG_W),
       .RSP_SLOTS  (RSP_SLOTS)
   ) u_frontend (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_req_valid (i_req_valid),
-      .o_req_ready (req_ready),
-      .i_req_tag   (i_req_tag),
-      .i_req_op    (i_req_op),
-      .i_req_order (i_req_order),
-      .i_req_count (i_req_count),
-      .i_req_page  (i_req_page),
-      .o_rsp_valid (rsp_valid),
-      .i_rsp_ready (i_rsp_ready),
-      .o_rsp_tag   (rsp_tag),
-      .o_rsp_status(rsp_status),
-      .o_rsp_count (rsp_count),
-      .o_rsp_page  (rsp_page),
-      .i_accept_en (i_accept_en),
-      .i_room      (i_room),
-      .i_stocked   (i_stocked),
-      .i_map_busy  (i_map_busy),
-      .i_table_busy(i_table_busy),
-      .o_short     (short),
-      .o_op_valid  (op_valid),
-      .o_op        (op_head),
-      .i_op_pop    (op_pop),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_req_valid    (i_req_valid),
+      .o_req_ready    (req_ready),
+      .i_req_tag      (i_req_tag),
+      .i_req_op       (i_req_op),
+      .i_req_order    (i_req_order),
+      .i_req_count    (i_req_count),
+      .i_req_page     (i_req_page),
+      .o_rsp_valid    (rsp_valid),
+      .i_rsp_ready    (i_rsp_ready),
+      .o_rsp_tag      (rsp_tag),
+      .o_rsp_status   (rsp_status),
+      .o_rsp_count    (rsp_count),
+      .o_rsp_page     (rsp_page),
+      .i_accept_en    (i_accept_en),
+      .i_room         (i_room),
+      .i_stocked      (i_stocked),
+      .i_map_busy     (i_map_busy),
+      .i_table_busy   (i_table_busy),
+      .o_short        (short),
+      .o_op_valid     (op_valid),
+      .o_op           (op_head),
+      .i_op_pop       (op_pop),
       .o_op_next_valid(op_next_valid),
-      .o_op_next   (op_next),
-      .o_push_free (push_free),
-      .o_push_op   (push_op),
-      .i_alloc_fire(alloc_fire),
-      .i_free_fire (free_fire),
-      .i_fire_op   (fire_op),
-      .i_split_rsp (split_rsp),
-      .i_merge_rsp (merge_rsp),
-      .o_err       (err),
-      .o_idle      (idle)
+      .o_op_next      (op_next),
+      .o_push_free    (push_free),
+      .o_push_op      (push_op),
+      .i_alloc_fire   (alloc_fire),
+      .i_free_fire    (free_fire),
+      .i_fire_op      (fire_op),
+      .i_split_rsp    (split_rsp),
+      .i_merge_rsp    (merge_rsp),
+      .o_err          (err),
+      .o_idle         (idle)
   );
 
   // Reset in the first cycle
