@@ -14,6 +14,7 @@ module tkv_fifo #(
     output logic               o_next_valid,
     output logic [  WIDTH-1:0] o_next_data,
     output logic               o_empty,
+    output logic               o_empty_nxt,
     output logic [COUNT_W-1:0] o_count
 );
 
@@ -65,6 +66,11 @@ module tkv_fifo #(
   assign o_empty      = (count_r == '0);
   assign o_count      = count_r;
 
+  // Empty after this cycle's push and pop. The push enters at the last gate,
+  // because the front end derives it late in the cycle from the decode of
+  // the accepted payload.
+  assign o_empty_nxt  = !i_push && ((count_r == '0) || ((count_r == COUNT_W'(1)) && i_pop));
+
 `ifndef SYNTHESIS
   a_no_push_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
@@ -79,6 +85,14 @@ module tkv_fifo #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
     else $error("FIFO count beyond DEPTH");
   end
+
+  a_empty_nxt_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty_nxt |=> o_empty)
+  else $error("FIFO next-empty flag set before a cycle with an entry");
+
+  a_empty_nxt_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_empty_nxt |=> !o_empty)
+  else $error("FIFO next-empty flag clear before an empty cycle");
 
   a_pointers_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -746,6 +746,7 @@ module tkv_frontend
       .o_next_valid(o_op_next_valid),
       .o_next_data (o_op_next),
       .o_empty     (queue_empty),
+      .o_empty_nxt (queue_empty_nxt),
       .o_count     (queue_count)
   );
 
@@ -818,9 +819,6 @@ module tkv_frontend
   // idle_r is loaded with the idle state of the next cycle, so it equals the
   // empty queue and no pending slot in every cycle without their logic on
   // its output.
-  assign queue_empty_nxt = !push && ((queue_count == '0) ||
-      ((queue_count == QUEUE_COUNT_W'(1)) && i_op_pop));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b1;
