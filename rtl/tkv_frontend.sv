@@ -398,9 +398,9 @@ module tkv_frontend
   //
   // A FREE in acceptance takes a queued block only where its buddy is free
   // and queued, so we leave its claim out of the repeat test. The request
-  // taken on the repeat then waits inside for at most one block of refill at
-  // each order that the FREE probes, within its latency bound, and the claim
-  // still holds every later request.
+  // taken on the repeat then waits inside for at most one more block of
+  // refill at each order that the FREE probes, within its latency bound, and
+  // the claim still holds every later request.
   always_comb begin
     acc_free = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
