@@ -278,6 +278,9 @@ module tkv_frontend
   logic      [    MAX_ORDER-1:0]                 stocked_r;
   left_t     [    MAX_ORDER-1:0]                 room_left;
   logic                                          spare_full;
+  logic                                          spare_full_before;
+  logic                                          acc_free;
+  logic                                          repeat_room;
 
   // Holds and turns
   logic      [  NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
@@ -378,14 +381,34 @@ module tkv_frontend
 
   // Room left after the request in acceptance
   always_comb begin
-    spare_full = 1'b1;
+    spare_full        = 1'b1;
+    spare_full_before = 1'b1;
     for (int j = 0; j < MAX_ORDER; j++) begin
       room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
       if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
         spare_full = 1'b0;
       end
+      if (!stocked_r[j] && (spare_r[j] < spare_t'(TKV_BATCH_MAX))) begin
+        spare_full_before = 1'b0;
+      end
     end
   end
+
+  // Room for a repeat
+  //
+  // A FREE in acceptance takes a queued block only where its buddy is free
+  // and queued, so we leave its claim out of the repeat test. The request
+  // taken on the repeat then waits inside for at most one more block of
+  // refill at each order that the FREE probes, within its latency bound, and
+  // the claim still holds every later request.
+  always_comb begin
+    acc_free = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      acc_free |= acc_select[s] && dec_r[s].free;
+    end
+  end
+
+  assign repeat_room = acc_free ? spare_full_before : spare_full;
 
   // Claims
   //
@@ -460,6 +483,9 @@ module tkv_frontend
   //
   // The orders collect for as long as the same request owns the turn. A new
   // owner starts from its own wait, and the bits fall a cycle after it leaves.
+  // Nothing is kept while acceptance is stopped, because the rebuild keeps
+  // every map busy and would hold FREEs after it for orders that the owner no
+  // longer waits for.
   always_comb begin
     logic keep;
     o_short        = '0;
@@ -476,6 +502,10 @@ module tkv_frontend
     if (keep) begin
       wait_nxt       = wait_nxt | wait_r;
       wait_table_nxt = wait_table_nxt || wait_table_r;
+    end
+    if (!i_accept_en) begin
+      wait_nxt       = '0;
+      wait_table_nxt = 1'b0;
     end
   end
 
@@ -498,6 +528,7 @@ module tkv_frontend
       .i_rst_n  (i_rst_n),
       .i_req    (eligible),
       .i_advance(1'b1),
+      .i_restore(grant_dropped),
       .o_grant  (arb_grant)
   );
 
@@ -575,7 +606,7 @@ module tkv_frontend
       // stops a repeat for a stream that dropped its valid in reset, while
       // this unit still runs, from raising a second ready.
       repeat_grant[s] = ready_r[s] && i_req_valid[s] && i_accept_en && !repeat_r && alone[s] &&
-          spare_full && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+          repeat_room && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
     end
   end
 
@@ -583,9 +614,9 @@ module tkv_frontend
 
   // The turn moves past every stream granted an allocation, and past a
   // repeat, whose request is not known yet. A grant whose ready is dropped by
-  // i_accept_en was never taken, so the pointer goes back to where it stood
-  // before that grant. Otherwise the stream would lose its turn across a
-  // REINIT.
+  // i_accept_en was never taken, so the turn and the arbiter's own pointer go
+  // back to where they stood before that grant. Otherwise the stream would
+  // lose its place across a REINIT.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       known_turn[s] = dec_r[s].turn;
@@ -705,17 +736,18 @@ module tkv_frontend
       .WIDTH($bits(op_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_issue_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push),
-      .i_data (push_op),
-      .o_full (queue_full),
-      .i_pop  (i_op_pop),
-      .o_data (o_op),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (push),
+      .i_data      (push_op),
+      .o_full      (queue_full),
+      .i_pop       (i_op_pop),
+      .o_data      (o_op),
       .o_next_valid(o_op_next_valid),
       .o_next_data (o_op_next),
-      .o_empty(queue_empty),
-      .o_count(queue_count)
+      .o_empty     (queue_empty),
+      .o_empty_nxt (queue_empty_nxt),
+      .o_count     (queue_count)
   );
 
   assign o_op_valid  = !queue_empty;
@@ -787,9 +819,6 @@ module tkv_frontend
   // idle_r is loaded with the idle state of the next cycle, so it equals the
   // empty queue and no pending slot in every cycle without their logic on
   // its output.
-  assign queue_empty_nxt = !push && ((queue_count == '0) ||
-      ((queue_count == QUEUE_COUNT_W'(1)) && i_op_pop));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b1;
