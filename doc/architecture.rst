@@ -2642,7 +2642,8 @@ Registered state
   The orders that the allocation holding the turn waited for in the previous
   cycle: its short mask (``o_short``) and the busy maps it touches, ORed
   into the register for as long as the same request holds the turn, and
-  cleared when it is accepted or loses the turn. A registered copy of the
+  cleared when it is accepted or loses the turn, and in every cycle with
+  ``i_accept_en`` low, so a REINIT's rebuild leaves nothing in it. A registered copy of the
   turn owner tells that the same request still holds it, because a request
   can only change after a cycle in which its stream is not known. A separate
   bit records that it waited for the order table. The free-starve test reads
@@ -2712,17 +2713,22 @@ passed and the fairness rule does not apply:
   other.
 - *Repeat grant.* A stream accepted in ``t`` on a grant that was not a
   repeat keeps its ready for ``t+1`` while no other stream is valid, nothing
-  is busy, every order has 16 spare entries after the accepted request or
-  is stocked, a response slot of the stream is still free after the request
+  is busy, every order has 16 spare entries after the accepted request (or
+  before it, when that request is a FREE entering the engine) or is stocked, a response slot of the stream is still free after the request
   accepted in ``t``, and the issue queue with the request in acceptance
   holds at most three. Sixteen entries are the most any request takes at one order,
-  so the unknown next request does not wait inside for the walker, with one
-  exception. A stocked order counts as never short, and a FREE in flight
+  so the unknown next request does not wait inside for the walker, with two
+  exceptions. A stocked order counts as never short, and a FREE in flight
   whose insert pushes the last entry of a full, stocked queue out to the
   bitmap leaves that order one block short, which the FREE's claim does not
   cover. A request then waits inside for the refill (11 to 13 cycles instead
   of 5 to 7 in ``test_lone_batch_behind_free_insert``), within its latency
-  bound. The cycle
+  bound. A FREE in acceptance whose buddy is free and queued takes that
+  block from the queue, which the repeat after it does not count, so the
+  request on the repeat can wait inside for one block of refill. We leave
+  the FREE's claim out there because it is charged only where the buddy is
+  queued, and counting it refused the repeat that the interface gives a lone
+  stream whenever the queue was full. The cycle
   ``t+1`` that accepts it grants nothing, because its claim is not known
   yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
   decode: it is ``acc_claim`` of ``t+2`` and joins ``claim_r`` at the end of
@@ -2889,7 +2895,9 @@ was valid and not taken in the previous cycle loses its turn.
 A grant whose ready is dropped by ``i_accept_en`` in the next cycle, when a
 CTRL.REINIT write stops acceptance, was never taken. The turn pointer then
 goes back to its value from before that grant (``turn_before_r``), so the
-granted stream keeps its turn across the rebuild.
+granted stream keeps its turn across the rebuild, and so does the arbiter's
+own pointer (``above_before_r`` in ``tkv_rr_arb``), so the stream also keeps
+its place among the FREEs.
 
 The mark buffer's reserve
 ^^^^^^^^^^^^^^^^^^^^^^^^^
