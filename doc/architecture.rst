@@ -2726,9 +2726,9 @@ passed and the fairness rule does not apply:
   bound. A FREE in acceptance whose buddy is free and queued takes that
   block from the queue, which the repeat after it does not count, so the
   request on the repeat can wait inside for one block of refill. We leave
-  the FREE's claim out there because it is charged only where the buddy is
-  queued, and counting it refused the repeat that the interface gives a lone
-  stream whenever the queue was full. The cycle
+  the FREE's claim out there because the FREE takes a queued block only when
+  its buddy is free and queued, and counting it every time refused the
+  repeat that the interface gives a lone stream whenever the queue was full. The cycle
   ``t+1`` that accepts it grants nothing, because its claim is not known
   yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
   decode: it is ``acc_claim`` of ``t+2`` and joins ``claim_r`` at the end of
