@@ -369,14 +369,22 @@ for each figure is named beside it above.
 - One of the thirty mutants, d02, is waived rather than killed. It changes
   a reset value that is never read, a reason from reading the RTL, not from
   a proof.
-- No top-level test fails with the walker bubble removed. The front end
-  holds every FREE that probes an order at which the allocation holding the
-  turn waits, so at most the five operations past the port can fire while a
-  map is hungry, and the bubble, which starts after five such fires, never
-  started in any run of the chain and mid builds. The design without it
-  passed every hazard and load test on the small, chain and mid builds with
-  the same figures. It stays as a backup of the port hold, which
-  `test_refill_under_frees` covers and which fails on a copy without it.
+- No top-level test fails with the walker bubble removed, and no test starts
+  it. The bubble starts on the fifth early read, within one hold, of a FREE
+  that probes an order at which the allocation holding the turn waits. The
+  front end stops granting such FREEs in the cycle after the order joins the
+  wait, so each order that joins lets through only the FREE granted in that
+  cycle, or the five operations past the port when the engine is stalled.
+  `test_refill_behind_early_frees` sees one such read and
+  `test_refill_wait_grows`, in which orders 1 and 2 join the wait of a batch
+  at order 0, sees two (`make -C dv test-chain`). Five would need a stall
+  that leaves five unread FREEs past the port as an order joins, or five
+  orders joining one hold, which needs MAX_ORDER 6 or more. Neither was
+  built. A copy without the bubble passed both tests,
+  `test_refill_under_frees`, `test_batch_not_starved` and
+  `test_free_behind_refill_wait` on the chain build with the same figures.
+  The bubble stays as a backup of the port hold, and its cover point
+  `walker.bubble` is listed as never hit in `dv/tb/tkv_cover.py`.
 - A FREE in flight whose insert pushes the last entry of a full, stocked
   queue out to the bitmap leaves that order one block short, which neither
   a stocked order nor the FREE's claim accounts for. A lone request accepted
@@ -386,27 +394,38 @@ for each figure is named beside it above.
   such an allocation has its latency. `test_free_behind_refill_wait` checks
   that case against the free bound on the small and chain builds, but its
   allocations waited at most 8 cycles, so it does not reach the 12 to 13
-  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. In one
-  of that test's six
-  variants, with the queue full and three more blocks in the bitmap, the
-  allocation is not accepted on the repeat grant that the interface's rule
-  for a lone stream gives it. The test lists this as a known miss, and it
-  was the same before the rework.
-- After a CTRL.REINIT the arbiter's own round-robin pointer still moves past
-  a grant that the enable dropped. Only the turn owner can be granted an
-  allocation, so this changes only where the owner stands among the FREEs,
-  within the NUM_STREAMS-1 FREEs that `H` allows. The wait bits of the turn
-  owner keep building up through the rebuild, which can hold FREEs longer.
-  No test looks at either.
-- The initialization time is checked exactly, but the start of a REINIT's
-  rebuild is read from the initializer inside the design, so the wait for
-  an idle engine is not checked from the ports.
+  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. A lone
+  stream's repeat after a FREE leaves that FREE's claim out, so that the
+  repeat that the interface gives a lone stream is granted when the queue is
+  full. When the FREE's buddy is free and queued, the request taken on the
+  repeat then waits inside for one block of refill.
+- A grant dropped by a CTRL.REINIT write now takes the arbiter's pointer
+  back as well as the turn pointer, and the turn owner's wait bits are
+  cleared while acceptance is stopped. `test_reinit_turn_among_free_flood`
+  checks the hold of an allocation whose grant the write dropped among FREEs
+  of every other stream (2 of 10 cycles on chain, 8 before the fix), and
+  `test_reinit_turn_fairness` checks fairness and `H` across REINIT writes
+  on the small, chain and mid builds. No test looks at the cleared wait bits
+  on their own.
+- The idle wait `W` of a REINIT cannot be seen at the ports, so the
+  testbench bounds it from the responses. The check is exact on an engine
+  that was idle before the write. Under traffic it allows about 200 cycles
+  of drain above the lower bound, where at most 11 were seen.
 - `make coverage` measures lines and branches only. Verilator has no point
   in a continuous assignment without `?:`, and the `if` arms that return from
   a function are not counted at all.
-- The interface's `H` is not checked for a pool with one free block in every
-  level-1 word, `i_pprot` is always driven 0, and the delay of an allocation
-  by a FREE is measured only by `test_full_pool_free_then_alloc`.
+- `i_pprot` is always driven 0, and the delay of an allocation by a FREE is
+  measured only by `test_full_pool_free_then_alloc`.
+- The interface gives the refill time for one free block in every level-1
+  word at 2^20 pages only, so `H` for that layout is checked on the default
+  build alone (`test_batch_scattered`). Below 2^17 pages a pool has fewer
+  than 32 level-1 words, too few for two batches of 16. `H` is loose: the
+  holds seen are 26 to 43 cycles against bounds of 209 to 254, mostly from
+  the order-table term.
+- The time from `i_req_valid` to the response has a bound only for a request
+  that holds the allocation turn from its first valid cycle, `H` plus 20
+  cycles. Other requests also wait for the turns of other streams, and their
+  time is measured without a bound.
 - The mark buffer cuts saved no area: 21,727 cells against 21,375 before,
   with one entry fewer (`make synth-unit-tkv_mark_buffer`).
 - A run of scattered 16-word batches keeps the order table busy for over 120
