@@ -1087,9 +1087,11 @@ async def test_free_behind_refill_wait(dut):
     """Sixteen free order-0 blocks with live buddies, all queued, and up to
     three more above them. A FREE F0 below them pushes the last queued
     block out, an ALLOC or BATCH A is taken on the repeat grant, and a FREE
-    F1 presents in the cycle after. F1 must meet the free bound whatever A
-    waits for, and both latencies are logged."""
-    env = await Env.create(dut, seed=712, budget=200_000, name="free behind refill wait")
+    F1 presents in the cycle after. In the merging variants F0 instead
+    merges with the lowest queued block, so a batch of 16 taken on the
+    repeat waits for one block of refill. F1 must meet the free bound
+    whatever A waits for, and both latencies are logged."""
+    env = await Env.create(dut, seed=712, budget=300_000, name="free behind refill wait")
     build = env.build
     bound = free_bound(build.max_order)
     # With two response slots F0 and A fill the stream, so F1 comes from the next one
@@ -1100,40 +1102,58 @@ async def test_free_behind_refill_wait(dut):
     worst = (0, "")
     longest_wait = 0
     missed: list[str] = []
-    variants = (
-        (Request(Op.BATCH, order=0, count=BATCH_MAX), base),
-        (Request(Op.ALLOC, order=0), base),
-        (Request(Op.BATCH, order=0, count=BATCH_MAX), base + 62),
-    )
-    for extra in (0, 3):
+    repeats: list[str] = []
+    batch = Request(Op.BATCH, order=0, count=BATCH_MAX)
+    alloc = Request(Op.ALLOC, order=0)
+    # F0 below the queue, as (blocks above the queue, F0, A, F1)
+    variants = [(extra, base + 1, allocation, page) for extra in (0, 3) for allocation, page in ((batch, base), (alloc, base), (batch, base + 62))]
+    # F0 merging with the queued base + 3, with three blocks in the map
+    # only. F1 merges with a block that the refill reaches, with a queued
+    # block, with the queued base + 5, or with nothing.
+    merging = [
+        (3, base + 2, batch, base + 36),
+        (3, base + 2, batch, base + 62),
+        (3, base + 2, alloc, base + 6),
+        (3, base + 2, Request(Op.ALLOC, order=1), base + 4),
+    ]
+    for extra, release, allocation, page in variants + merging:
+        merges = release == base + 2
         free = [base + 2 * index + 1 for index in range(1, QUEUE_DEPTH + 1 + extra)]
-        for allocation, page in variants:
-            # The region live at order 0, then the free blocks above base + 1
-            await drain_pool(env)
-            await make_region(env, base, 64, 0)
-            for index, block in enumerate(free):
-                env.send(Request(Op.FREE, order=0, page=block), lane(env, index))
-            await quiet_engine(env)
 
-            planned = env.cycle + 8
-            first = await present_at(env, Request(Op.FREE, order=0, page=base + 1), 0, planned)
-            taken = env.send(Request(allocation.op, allocation.order, allocation.count, gap=0), 0)
-            second = await present_at(env, Request(Op.FREE, order=0, page=page), behind, planned + 3)
-            await env.settle()
-            tickets = [first, taken, second]
-            for ticket in tickets:
-                env.expect(ticket, Status.OK)
-            name = f"{extra} blocks above the queue, {timeline(tickets)}"
-            dut._log.info("F0 latency %d, A latency %d, F1 latency %d: %s", first.latency, taken.latency, second.latency, name)
-            if taken.accept_cycle != first.accept_cycle + 1:
-                missed.append(f"A was not taken on the repeat grant after F0, though the queue of order 0 could still give a full batch: {name}")
-                dut._log.error("%s", missed[-1])
-            env.measure("free latency", second.latency, bound, f"F1 behind A: {name}")
-            if second.latency > worst[0]:
-                worst = (second.latency, name)
-            longest_wait = max(longest_wait, taken.latency)
+        # The region live at order 0, then the free blocks above base + 1
+        await drain_pool(env)
+        await make_region(env, base, 64, 0)
+        for index, block in enumerate(free):
+            env.send(Request(Op.FREE, order=0, page=block), lane(env, index))
+        await quiet_engine(env)
+        if merges and (release ^ 1 not in env.model.free_blocks(0)[:QUEUE_DEPTH] or env.model.free_count(0) <= QUEUE_DEPTH):
+            env.fail(f"the layout for F0 at {release} has its buddy outside the queue or no block in the map")
+
+        planned = env.cycle + 8
+        first = await present_at(env, Request(Op.FREE, order=0, page=release), 0, planned)
+        taken = env.send(Request(allocation.op, allocation.order, allocation.count, gap=0), 0)
+        second = await present_at(env, Request(Op.FREE, order=0, page=page), behind, planned + 3)
+        await env.settle()
+        tickets = [first, taken, second]
+        for ticket in tickets:
+            env.expect(ticket, Status.OK)
+        name = f"{extra} blocks above the queue, F0 {'merging' if merges else 'below the queue'}, {timeline(tickets)}"
+        dut._log.info("F0 latency %d, A latency %d, F1 latency %d: %s", first.latency, taken.latency, second.latency, name)
+        repeated = taken.accept_cycle == first.accept_cycle + 1
+        if merges:
+            # F0 takes a queued block away, so after it 15 of the 18 free
+            # order-0 blocks are queued and the rule does not give the repeat
+            repeats.append(f"{'repeat' if repeated else 'no repeat'} after the merging F0, A waited {taken.latency} cycles")
+        elif not repeated:
+            missed.append(f"A was not taken on the repeat grant after F0, though the queue of order 0 could still give a full batch: {name}")
+            dut._log.error("%s", missed[-1])
+        env.measure("free latency", second.latency, bound, f"F1 behind A: {name}")
+        if second.latency > worst[0]:
+            worst = (second.latency, name)
+        longest_wait = max(longest_wait, taken.latency)
+    dut._log.info("merging F0: %s", "; ".join(repeats))
     dut._log.info("longest F1 latency %d of %d, longest A latency %d: %s", worst[0], bound, longest_wait, worst[1])
     await env.free_all()
     await env.finish()
     if missed:
-        env.fail(f"{len(missed)} of {2 * len(variants)} variants gave no repeat grant, first: {missed[0]}")
+        env.fail(f"{len(missed)} of {len(variants)} variants with F0 below the queue gave no repeat grant, first: {missed[0]}")
