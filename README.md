@@ -398,7 +398,11 @@ for each figure is named beside it above.
   stream's repeat after a FREE leaves that FREE's claim out, so that the
   repeat that the interface gives a lone stream is granted when the queue is
   full. When the FREE's buddy is free and queued, the request taken on the
-  repeat then waits inside for one block of refill.
+  repeat then waits inside for one block of refill: in the merging variants
+  of `test_free_behind_refill_wait` a BATCH of 16 on the repeat took 14
+  cycles and a FREE right behind it 14 of its bound of 16 on the small and
+  chain builds. Only one layout of that case is tested, with three blocks
+  in the bitmap next to the queue.
 - A grant dropped by a CTRL.REINIT write now takes the arbiter's pointer
   back as well as the turn pointer, and the turn owner's wait bits are
   cleared while acceptance is stopped. `test_reinit_turn_among_free_flood`
