@@ -62,7 +62,7 @@ ci: lint test elab coverage formal mutants
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_PROOFS := split_plan free_queue rsp_slots order_table frontend_order frontend_claim \
-  frontend_fair issue top_own
+  frontend_fair issue top_own top_own_traffic
 FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2 yosys-abc
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
