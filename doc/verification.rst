@@ -123,6 +123,10 @@ top_own                One tracked page is never in two free blocks     bounded,
                        pool is exactly the maximal blocks when
                        INIT_DONE rises. Through initialization and
                        one request
+top_own_traffic        The same rules from the rise of INIT_DONE        bounded, 95
+                       through an allocation or batch and a free that   simulated cycles
+                       may be in flight together, so a free can pass,   and 26 steps
+                       clear its table bit and merge with its buddy
 =====================  ===============================================  ==================
 
 The slot ring runs at three slots with narrow pages and tags, and the order
@@ -231,13 +235,51 @@ at any time up to INIT_DONE, and its page keeps only bits 5 to 0, 12 and
 31. A split tail with its low bit cleared, planted in a scratch copy, fails
 at step 27.
 
-The proof covers much less than traffic. With a single request nothing is
-allocated before it, so no FREE passes, and merges, probes, order-table
-clears and hazards between operations are never reached. With at most two
-free blocks per order everything stays in the queues, so the bitmaps,
-walker, pending buffers and refill registers never hold a block. Two
-requests reached step 42 in 12.5 minutes, and one request with every page
-bit free timed out at step 42 of 52. Ownership under traffic is checked by
+The traffic proof (``top_own_traffic``) starts where ``top_own`` ends, with
+the same parameters. No request is presented before INIT_DONE, so Yosys
+simulates the first 95 cycles, RAM clear and pool build included, and the
+BMC starts in the cycle before INIT_DONE rises, with every bit that the
+simulation left unknown free. The harness fails unless INIT_DONE first
+rises in cycle 96 with the engine idle. In that cycle the shadow of the
+tracked page is set to the initial pool, which is what ``top_own`` asserts
+for every page at the rise of INIT_DONE. Two requests follow, an allocation
+or a batch of one or two blocks and then a free, each first presented in
+one of the three cycles from INIT_DONE, so the free can be accepted while
+the allocation is still in flight. The rules are checked for 25 cycles. In
+the last of them the harness asserts that the engine is idle and the port
+has been quiet for four cycles, so no micro-op of either request falls
+after the window. For
+example, an order-1 allocation takes pages 0 and 1 from the order-2 block
+at 0 and leaves pages 2 and 3 free at order 1. A free of page 0 at order 1
+then passes its check, clears the table bit, removes the buddy at 2 and
+inserts page 0 at order 2, where it stops because pages 5 and 6 are
+reserved.
+
+The traffic proof replaces the leaf and table macros by a model that stores
+word 0 only, which holds the whole pool at every order. The harness
+asserts that no macro reads or writes another word once the proof has
+started, so the model behaves exactly like the macro there. Request pages
+keep bits 4 to 0, which reach every pool page and the reserved pages 5, 6
+and 24 to 31. Orders stay below MAX_ORDER, because the front end rejects
+the others at acceptance, as ``frontend_order`` proves. A buddy remove
+aimed at the freed block itself, planted in a scratch copy of
+``tkv_coalesce``, fails at step 8. Its trace is a batch of two order-2
+blocks (pages 0 and 8, with 12 left free at order 2) and a free of page 8
+at order 2, accepted while the batch is in flight, that merges with 12.
+``make formal-top_own_traffic`` took 3 min 35 s on a machine shared with
+layout runs.
+
+Both proofs together still cover much less than traffic. At most two free
+blocks lie in any order, so everything stays in the queues, and the
+bitmaps, walker, pending buffers and refill registers never hold a block.
+The traffic proof leaves out a free above page 31, batches of more than two
+blocks, a request before INIT_DONE, REINIT and APB writes. With one stream
+the port accepts at most every other cycle, and with two requests the
+hazards of a third operation behind a free are not reached. A version with
+requests presented in the first four cycles and 27 checked cycles reached
+the ten-minute limit after step 24 of 28. Three requests of any kind within
+eight cycles took 61 seconds for step 10 of 41, nearly three times as long
+as step 9, and were stopped there. Ownership under traffic is checked by
 ``a_free_blocks_apart``, ``a_free_not_live``, ``a_owned_on_release``,
 ``a_blocks_land_apart``, ``a_held_blocks_free`` and ``a_refill_block_free``
 in ``tkv_top`` in every simulation.
