@@ -267,7 +267,8 @@ aimed at the freed block itself, planted in a scratch copy of
 blocks (pages 0 and 8, with 12 left free at order 2) and a free of page 8
 at order 2, accepted while the batch is in flight, that merges with 12.
 ``make formal-top_own_traffic`` took 3 min 35 s on a machine shared with
-layout runs.
+layout runs. The engine is abc bmc3, because smtbmc with bitwuzla on the
+same harness reached only step 22 of 26 in ten minutes.
 
 Both proofs together still cover much less than traffic. At most two free
 blocks lie in any order, so everything stays in the queues, and the
