@@ -96,7 +96,7 @@ a virtual environment and then runs it.
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every unit over the runs of `make test`, then the cover points of the test plan |
-| `make formal` | Nine SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
+| `make formal` | Ten SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
 | `make mutants` | Thirty deliberate one-line faults, each on its own copy of the RTL against the test that must catch it |
 | `make synth-pnr`, `make synth-default` | Synthesis and timing on ASAP7 at 2^14 pages and at full size, outside CI (`synth-hier-pnr` for the per-unit table, `synth-unit-<module>` for one unit) |
 | `make synth-resized-pnr`, `make synth-resized-default` | The same builds timed after global placement and the flow's resizer, with the macros placed in columns by `syn/macro_place.tcl`, outside CI |
@@ -231,10 +231,12 @@ Formal proofs (`make formal`, one core a proof):
 | `tkv_frontend` (`frontend_fair`) | The allocation turn passes at most NUM_STREAMS-1 others, across a REINIT too | bounded, 20 steps |
 | `tkv_issue` | Once what it waits for has cleared, an allocation in the slot fires within 3 cycles and a free within 4 | full, induction |
 | `tkv_top` (`top_own`) | No page is in two free blocks or free and allocated at once, through initialization and one request at 4,096 pages | bounded, 66 simulated cycles and 52 steps |
+| `tkv_top` (`top_own_traffic`) | The same rules from the rise of INIT_DONE through an allocation or batch and a free that may be in flight together, so a free can pass, clear its table bit and merge | bounded, 95 simulated cycles and 26 steps |
 
 The harnesses, their depths and what they leave out are described in
-`doc/verification.rst`. The ownership proof covers initialization and one
-request only (see the known issues).
+`doc/verification.rst`. The ownership proofs cover initialization with one
+request, and then an allocation followed by a free at 4,096 pages, with every
+free block in the queues (see the known issues).
 
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
@@ -347,11 +349,16 @@ for each figure is named beside it above.
   the time of the run. The sweep builds use no reserved range and only the
   default TAG_W, RSP_SLOTS and NUM_RSV, never run out of space at 2^16 and
   2^20 pages, and at 2^20 pages with MAX_ORDER 4 and 7 never drain the pool.
-- The top-level ownership proof covers initialization and a single
-  request. No FREE can pass in it, and its pool of five blocks never uses the
-  bitmaps or the walker, so merges, order-table clears and hazards between
-  operations are checked by the `tkv_top` assertions in simulation only. A
-  second request, or every page bit free, ran past the ten-minute time-out.
+- The top-level ownership proofs are bounded and small (`make
+  formal-top_own`, `make formal-top_own_traffic`). `top_own` covers
+  initialization and one request. `top_own_traffic` covers, from INIT_DONE,
+  an allocation or a batch of up to two blocks and then a free that may
+  overlap it, checked for 25 cycles until the engine is idle. At most two
+  blocks are free per order, so the bitmaps, refill walker, pending buffers
+  and refill registers never hold a block. Frees above page 31, larger
+  batches, a third request, REINIT and APB writes are left out, so hazards
+  between more operations are checked by the `tkv_top` assertions in
+  simulation only. Three requests ran past the ten-minute time-out.
   The issue unit's free wait bound is four cycles, one more than before the
   early read moved to IS-2, and its bound of seven reads that no fire
   follows per allocation is an assertion only, because the induction did
