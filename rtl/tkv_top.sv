@@ -130,34 +130,40 @@ module tkv_top
 
   // Reset pipeline
   //
-  // i_rst_n reaches rst_in_r alone, and every unit is reset by its own copy
-  // of it one cycle later, so all of them leave reset at the same edge. Each
-  // copy is a kept process of its own, because synthesis merges flops that
-  // load the same net. Simulation starts the pipeline low so that the unit
-  // assertions stay off until the held-low input arrives, and the logic does
-  // not depend on it.
+  // i_rst_n reaches rst_in_r alone, and every unit and every map is reset by
+  // its own copy of it one cycle later, so all of them leave reset at the same
+  // edge. Each copy is a kept process in a generate block of its own, because
+  // synthesis merges flops that load the same net, and it merges a vector
+  // loaded by one process bit by bit even with the attribute. Simulation
+  // starts the pipeline low so that the unit assertions stay off until the
+  // held-low input arrives, and the logic does not depend on it.
+  localparam int unsigned RST_TABLE = 0;
+  localparam int unsigned RST_FRONT = 1;
+  localparam int unsigned RST_ISSUE = 2;
+  localparam int unsigned RST_SPLIT = 3;
+  localparam int unsigned RST_MERGE = 4;
+  localparam int unsigned RST_INIT = 5;
+  localparam int unsigned RST_REGS = 6;
+  localparam int unsigned RST_TOP = 7;
+  localparam int unsigned RST_MAP = 8;
+  localparam int unsigned RST_COPIES = RST_MAP + MAX_ORDER;
+
+  logic [RST_COPIES-1:0] rst_copy;
+  logic                  rst_table_r;
+  logic                  rst_front_r;
+  logic                  rst_issue_r;
+  logic                  rst_split_r;
+  logic                  rst_merge_r;
+  logic                  rst_init_r;
+  logic                  rst_regs_r;
+  logic                  rst_top_r;
+
 `ifndef SYNTHESIS
   /* verilator lint_off PROCASSINIT */
   logic rst_in_r = 1'b0;
-  logic rst_table_r = 1'b0;
-  logic rst_front_r = 1'b0;
-  logic rst_issue_r = 1'b0;
-  logic rst_split_r = 1'b0;
-  logic rst_merge_r = 1'b0;
-  logic rst_init_r = 1'b0;
-  logic rst_regs_r = 1'b0;
-  logic rst_top_r = 1'b0;
   /* verilator lint_on PROCASSINIT */
 `else
   logic rst_in_r;
-  logic rst_table_r;
-  logic rst_front_r;
-  logic rst_issue_r;
-  logic rst_split_r;
-  logic rst_merge_r;
-  logic rst_init_r;
-  logic rst_regs_r;
-  logic rst_top_r;
 `endif
 
   (* keep *)
@@ -165,45 +171,31 @@ module tkv_top
     rst_in_r <= i_rst_n;
   end
 
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_table
-    rst_table_r <= rst_in_r;
+  for (genvar c = 0; c < RST_COPIES; c++) begin : g_rst_copy
+`ifndef SYNTHESIS
+    /* verilator lint_off PROCASSINIT */
+    logic rst_n_r = 1'b0;
+    /* verilator lint_on PROCASSINIT */
+`else
+    logic rst_n_r;
+`endif
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin : p_copy
+      rst_n_r <= rst_in_r;
+    end
+
+    assign rst_copy[c] = rst_n_r;
   end
 
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_front
-    rst_front_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_issue
-    rst_issue_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_split
-    rst_split_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_merge
-    rst_merge_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_init
-    rst_init_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_regs
-    rst_regs_r <= rst_in_r;
-  end
-
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_rst_top
-    rst_top_r <= rst_in_r;
-  end
+  assign rst_table_r = rst_copy[RST_TABLE];
+  assign rst_front_r = rst_copy[RST_FRONT];
+  assign rst_issue_r = rst_copy[RST_ISSUE];
+  assign rst_split_r = rst_copy[RST_SPLIT];
+  assign rst_merge_r = rst_copy[RST_MERGE];
+  assign rst_init_r  = rst_copy[RST_INIT];
+  assign rst_regs_r  = rst_copy[RST_REGS];
+  assign rst_top_r   = rst_copy[RST_TOP];
 
   // Request and response handshakes
   //
@@ -231,24 +223,34 @@ module tkv_top
     end
   end
 
-  // Clear copies of the order table and the issue unit
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_table_clear
-    if (!rst_top_r) begin
-      table_clear_r <= 1'b0;
-    end else begin
-      table_clear_r <= init_clear;
+  // Clear copies
+  //
+  // The order table, the issue unit and every map take the initializer's
+  // clear through a kept copy of their own, like the reset copies.
+  localparam int unsigned CLEAR_TABLE = 0;
+  localparam int unsigned CLEAR_ISSUE = 1;
+  localparam int unsigned CLEAR_MAP = 2;
+  localparam int unsigned CLEAR_COPIES = CLEAR_MAP + MAX_ORDER;
+
+  logic [CLEAR_COPIES-1:0] clear_copy;
+
+  for (genvar c = 0; c < CLEAR_COPIES; c++) begin : g_clear_copy
+    logic clear_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin : p_copy
+      if (!rst_top_r) begin
+        clear_r <= 1'b0;
+      end else begin
+        clear_r <= init_clear;
+      end
     end
+
+    assign clear_copy[c] = clear_r;
   end
 
-  (* keep *)
-  always_ff @(posedge i_clk) begin : p_issue_clear
-    if (!rst_top_r) begin
-      issue_clear_r <= 1'b0;
-    end else begin
-      issue_clear_r <= init_clear;
-    end
-  end
+  assign table_clear_r = clear_copy[CLEAR_TABLE];
+  assign issue_clear_r = clear_copy[CLEAR_ISSUE];
 
   tkv_frontend #(
       .NUM_PAGES  (NUM_PAGES),
@@ -366,33 +368,19 @@ module tkv_top
   // Free maps, with the initializer on the update port while it builds the pool
   //
   // Every map takes its reset, the clear and the initializer's block through
-  // copies of its own, which the placer keeps beside the map.
+  // copies of its own, which the placer keeps beside the map. The reset and
+  // clear copies are generated with the others above.
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_map
     localparam int unsigned BLOCK_BITS = $clog2(NUM_PAGES) - m;
 
-`ifndef SYNTHESIS
-    /* verilator lint_off PROCASSINIT */
-    logic rst_n_r = 1'b0;
-    /* verilator lint_on PROCASSINIT */
-`else
-    logic rst_n_r;
-`endif
-    logic                  init_clear_r;
     logic                  init_valid_r;
     logic [BLOCK_BITS-1:0] init_block_r;
 
     (* keep *)
-    always_ff @(posedge i_clk) begin : p_rst
-      rst_n_r <= rst_in_r;
-    end
-
-    (* keep *)
     always_ff @(posedge i_clk) begin : p_init
       if (!rst_top_r) begin
-        init_clear_r <= 1'b0;
         init_valid_r <= 1'b0;
       end else begin
-        init_clear_r <= init_clear;
         init_valid_r <= init_blk.valid && (init_blk.order == order_t'(m));
       end
     end
@@ -417,8 +405,8 @@ module tkv_top
         .ORDER    (m)
     ) u_map (
         .i_clk        (i_clk),
-        .i_rst_n      (rst_n_r),
-        .i_clear      (init_clear_r),
+        .i_rst_n      (rst_copy[RST_MAP+m]),
+        .i_clear      (clear_copy[CLEAR_MAP+m]),
         .i_ahead      (ahead_map[m]),
         .o_queue_block(queue_block[m]),
         .o_queue_count(queue_count[m]),
@@ -536,7 +524,7 @@ module tkv_top
     assert property (@(posedge i_clk) disable iff (!rst_top_r)
         ahead_map[m].valid |-> (32'(ahead_map[m].page) < NUM_PAGES) &&
                                (32'(ahead_map[m].order) <= m) && !init_clear &&
-                               !g_map[m].init_clear_r);
+                               !clear_copy[CLEAR_MAP+m]);
   end
 
   // Port-level bookkeeping of every stream

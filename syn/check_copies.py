@@ -8,10 +8,10 @@ import re
 import sys
 from pathlib import Path
 
-# Copies that load rst_in_r, and rst_in_r itself, which loads the input
-TOP_RESET_COPIES = ("rst_table_r", "rst_front_r", "rst_issue_r", "rst_split_r", "rst_merge_r", "rst_init_r",
-                    "rst_regs_r", "rst_top_r")
-TOP_CLEAR_COPIES = ("table_clear_r", "issue_clear_r")
+# Units of the generated copies in tkv_top, in index order (RST_TABLE to
+# RST_TOP and CLEAR_TABLE, CLEAR_ISSUE). One copy per map follows each list.
+RESET_UNITS = ("table", "front", "issue", "split", "merge", "init", "regs", "top")
+CLEAR_UNITS = ("table", "issue")
 
 # A flop instance of the flow's netlist, named after the register it holds
 FLOP = re.compile(r"^\s*(\S*DFF\S*)\s+\\?(\S+?)\$\S*\s*\(")
@@ -22,12 +22,12 @@ def expected(num_pages: int, max_order: int) -> dict[str, str | None]:
     """Each copy with the net its D pin must take, or None where logic may
     sit in front of it (a reset folded into the D input)."""
     copies: dict[str, str | None] = {"rst_in_r": "i_rst_n"}
-    copies.update({name: "rst_in_r" for name in TOP_RESET_COPIES})
-    copies.update({name: None for name in TOP_CLEAR_COPIES})
+    for index in range(len(RESET_UNITS) + max_order):
+        copies[f"g_rst_copy[{index}].rst_n_r"] = "rst_in_r"
+    for index in range(len(CLEAR_UNITS) + max_order):
+        copies[f"g_clear_copy[{index}].clear_r"] = None
     pool_log2 = num_pages.bit_length() - 1
     for m in range(max_order):
-        copies[f"g_map[{m}].rst_n_r"] = "rst_in_r"
-        copies[f"g_map[{m}].init_clear_r"] = None
         copies[f"g_map[{m}].init_valid_r"] = None
         for bit in range(pool_log2 - m):
             copies[f"g_map[{m}].init_block_r[{bit}]"] = None
