@@ -9,6 +9,15 @@ from cocotb_tools.check_results import get_results
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 
+# Package, macro models and RAM wrappers, which every RAM-backed unit reads first
+RAM_SOURCES = [
+    "tkv_pkg.sv",
+    "models/fakeregfile_64x64.sv",
+    "models/fakeregfile_128x64.sv",
+    "tkv_ram.sv",
+    "tkv_bank_ram.sv",
+]
+
 # Random initial state and assertions in every unit build
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2"]
 PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+7"]

@@ -6,15 +6,10 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 
-from unit_runner import run_main  # noqa: E402
+from unit_runner import RAM_SOURCES, run_main  # noqa: E402
 
 # Only the modules under test, so that this test does not depend on other units
-SOURCES = [
-    "tkv_pkg.sv",
-    "models/fakeregfile_64x64.sv",
-    "models/fakeregfile_128x64.sv",
-    "tkv_ram.sv",
-    "tkv_bank_ram.sv",
+SOURCES = RAM_SOURCES + [
     "tkv_fifo.sv",
     "tkv_rr_arb.sv",
 ]

@@ -6,14 +6,9 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 
-from unit_runner import run_main  # noqa: E402
+from unit_runner import RAM_SOURCES, run_main  # noqa: E402
 
-SOURCES = [
-    "tkv_pkg.sv",
-    "models/fakeregfile_64x64.sv",
-    "models/fakeregfile_128x64.sv",
-    "tkv_ram.sv",
-    "tkv_bank_ram.sv",
+SOURCES = RAM_SOURCES + [
     "tkv_free_queue.sv",
     "tkv_free_pending.sv",
     "tkv_free_levels.sv",
