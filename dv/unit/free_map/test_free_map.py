@@ -762,42 +762,39 @@ async def engine_traffic(harness, cycles, rate=0.8, pop_rate=0.05):
     return stream.same_word
 
 
+async def back_to_back_frees(dut, prefix, seed, loaded, rounds, cycles, settle_first=True, pop_rate=0.05):
+    """Load random free blocks, run rounds of engine traffic with a settle after
+    each, and drain the map. Returns the frees that probed a word in the cycle
+    of an update to it."""
+    h = await start(dut, prefix, seed)
+    rng = random.Random(seed)
+    await h.load(rng.sample(range(h.num_blocks), loaded))
+    if settle_first:
+        await h.settle()
+    same = 0
+    for _ in range(rounds):
+        same += await engine_traffic(h, cycles, pop_rate=pop_rate)
+        await h.settle()
+    dut._log.info("%s: %d frees probed a word in the cycle of an update to it", prefix, same)
+    await drain_all(h)
+    return same
+
+
 @cocotb.test()
 async def test_back_to_back_frees_16k(dut):
     """Engine-timed frees, probes and updates on shared words in the same and consecutive cycles."""
-    h = await start(dut, "p16k_o0", 41)
-    rng = random.Random(41)
-    await h.load(rng.sample(range(h.num_blocks), 400))
-    await h.settle()
-    same = 0
-    for _ in range(4):
-        same += await engine_traffic(h, 1500)
-        await h.settle()
-    dut._log.info("p16k_o0: %d frees probed a word in the cycle of an update to it", same)
+    same = await back_to_back_frees(dut, "p16k_o0", 41, loaded=400, rounds=4, cycles=1500)
     assert same > 100
-    await drain_all(h)
 
 
 @cocotb.test()
 async def test_back_to_back_frees_4k_order3(dut):
-    h = await start(dut, "p4k_o3", 42)
-    rng = random.Random(42)
-    await h.load(rng.sample(range(h.num_blocks), 60))
-    for _ in range(3):
-        await engine_traffic(h, 1200, pop_rate=0.1)
-        await h.settle()
-    await drain_all(h)
+    await back_to_back_frees(dut, "p4k_o3", 42, loaded=60, rounds=3, cycles=1200, settle_first=False, pop_rate=0.1)
 
 
 @cocotb.test()
 async def test_back_to_back_frees_1m(dut):
-    h = await start(dut, "p1m_o0", 43)
-    rng = random.Random(43)
-    await h.load(rng.sample(range(h.num_blocks), 300))
-    await h.settle()
-    await engine_traffic(h, 2000)
-    await h.settle()
-    await drain_all(h)
+    await back_to_back_frees(dut, "p1m_o0", 43, loaded=300, rounds=1, cycles=2000)
 
 
 @cocotb.test()
@@ -1168,6 +1165,19 @@ async def until_refill_step(harness, step, limit=80):
     return False
 
 
+async def clear_refill(harness):
+    """Clear the map in this cycle and check that the refill state is gone."""
+    h = harness
+    inst = getattr(h.dut, f"u_{h.prefix}")
+    await h.tick(clear=True)
+    h.model.clear()
+    while h.busy:
+        await h.tick()
+    for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
+        assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
+    assert h.count == 0
+
+
 async def refill_trial(harness, layout, pop, action):
     """Load the layout, pop to start a refill, and run one action in the first
     cycle in which the refill register is loaded or appended. Returns whether
@@ -1194,25 +1204,13 @@ async def refill_trial(harness, layout, pop, action):
     if kind == "clear_load":
         hit = await until_refill_step(h, "load")
         if hit:
-            await h.tick(clear=True)
-            h.model.clear()
-            while h.busy:
-                await h.tick()
-            for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
-                assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
-            assert h.count == 0
+            await clear_refill(h)
         return hit
     hit = await until_refill_step(h, "append")
     if not hit:
         return False
     if kind == "clear_append":
-        await h.tick(clear=True)
-        h.model.clear()
-        while h.busy:
-            await h.tick()
-        for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
-            assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
-        assert h.count == 0
+        await clear_refill(h)
         return True
     hit = h.count == QUEUE_DEPTH - 1 and int(inst.refill_block_r.value) == 69
     upd = (UPD_INSERT, block) if kind == "insert" else (UPD_REMOVE, block)
