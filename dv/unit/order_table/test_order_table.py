@@ -475,6 +475,15 @@ class Bench:
         self.failures.append(f"cycle {self.cycle}: {signal} not {value} within {limit} cycles")
         return limit
 
+    def check_failures(self, log_cover: bool = False) -> None:
+        """Log the first failures and fail the test if there were any."""
+        if log_cover:
+            for name in sorted(self.cover):
+                self.dut._log.info(f"cover {name}: {self.cover[name]}")
+        for failure in self.failures[:20]:
+            self.dut._log.error(failure)
+        assert not self.failures, f"{len(self.failures)} failures"
+
     async def clear(self) -> None:
         await self.drain()
         # The clear follows the last slot directly, so the last check's write
@@ -498,57 +507,12 @@ class Bench:
         await self.drain()
 
 
-@cocotb.test()
-async def order_table_random(dut):
-    num_pages = int(os.environ["TB_NUM_PAGES"])
-    max_order = int(os.environ["TB_MAX_ORDER"])
-    cycles = int(os.environ.get("TB_CYCLES", "16000"))
-    seed = int(os.environ.get("TB_SEED", "1"))
-    dut._log.info(f"NUM_PAGES {num_pages} MAX_ORDER {max_order} seed {seed} cycles {cycles}")
-
-    traffic = Traffic(random.Random(seed), num_pages, max_order)
-    bench = Bench(dut, traffic)
-
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-    dut.i_rst_n.value = 0
-    bench.drive(None)
-    for _ in range(5):
-        await RisingEdge(dut.i_clk)
-    await FallingEdge(dut.i_clk)
-    dut.i_rst_n.value = 1
-
-    # The RAMs hold no reset value, so the table is cleared first
-    await bench.step(generate=False, clear=True)
-    await bench.wait_until("o_busy", 0, 4 * num_pages)
-
-    await bench.run(cycles // 2)
-    await bench.clear()
-    await bench.run(cycles - cycles // 2)
-    await bench.drain()
-    idle_wait = await bench.wait_until("o_idle", 1, 400)
-    dut._log.info(f"idle {idle_wait} cycles after the last slot")
-    await bench.sweep()
-    await bench.wait_until("o_idle", 1, 400)
-
-    for name in sorted(bench.cover):
-        dut._log.info(f"cover {name}: {bench.cover[name]}")
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
-    assert not traffic.live, "sweep left live blocks in the model"
-
-    wanted = ["same_cycle_mark_check", "check_after_mark", "same_word_frees_back_to_back", "fresh_mark_freed", "status_OK",
-              "status_WRONG_ORDER", "status_NOT_ALLOCATED", "busy_mark_buffer"]
-    wanted += [f"double_free_order_{order}" for order in range(max_order)]
-    missing = [name for name in wanted if bench.cover[name] == 0]
-    assert not missing, f"cover points never hit: {missing}"
-
-
-async def start_bench(dut, seed: int) -> Bench:
+async def start_bench(dut, seed: int, random_fill: bool = False) -> Bench:
+    """Reset the table and clear it, because its RAMs hold no reset value."""
     num_pages = int(os.environ["TB_NUM_PAGES"])
     max_order = int(os.environ["TB_MAX_ORDER"])
     traffic = Traffic(random.Random(seed), num_pages, max_order)
-    traffic.random_fill = False
+    traffic.random_fill = random_fill
     bench = Bench(dut, traffic)
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
     dut.i_rst_n.value = 0
@@ -562,42 +526,6 @@ async def start_bench(dut, seed: int) -> Bench:
     return bench
 
 
-@cocotb.test()
-async def order_table_free_burst(dut):
-    """Back-to-back passed frees of one order, each in its own even word, while
-    the marks are already in the RAM. Every free writes its word back in the
-    cycle of the next free's read, which a table RAM must take without raising
-    o_busy."""
-    num_pages = int(os.environ["TB_NUM_PAGES"])
-    order = 1
-    bench = await start_bench(dut, 2)
-    traffic = bench.traffic
-
-    # One block in every even word
-    words = (num_pages >> order) // 64
-    blocks = [64 * word for word in range(0, words, 2)][:BATCH_MAX]
-    for _ in range(2):
-        traffic.pending.append(traffic.apply(Slot(mark=(order, blocks))))
-        while traffic.pending:
-            await bench.step(generate=True)
-        await bench.drain()
-        await bench.wait_until("o_idle", 1, 400)
-        for block in blocks:
-            traffic.pending.append(traffic.apply(Slot(check=(order, block << order))))
-        while traffic.pending:
-            await bench.step(generate=True)
-        await bench.drain()
-        await bench.wait_until("o_idle", 1, 400)
-
-    for name in sorted(bench.cover):
-        dut._log.info(f"cover {name}: {bench.cover[name]}")
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
-    assert bench.cover["status_OK"] == 2 * len(blocks)
-
-
-
 async def run_slots(bench: Bench, slots: list[Slot]) -> list[Slot]:
     """Run the slots on consecutive cycles and wait until the table is idle."""
     traffic = bench.traffic
@@ -608,6 +536,57 @@ async def run_slots(bench: Bench, slots: list[Slot]) -> list[Slot]:
     await bench.drain()
     await bench.wait_until("o_idle", 1, 400)
     return applied
+
+
+@cocotb.test()
+async def order_table_random(dut):
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    max_order = int(os.environ["TB_MAX_ORDER"])
+    cycles = int(os.environ.get("TB_CYCLES", "16000"))
+    seed = int(os.environ.get("TB_SEED", "1"))
+    dut._log.info(f"NUM_PAGES {num_pages} MAX_ORDER {max_order} seed {seed} cycles {cycles}")
+
+    bench = await start_bench(dut, seed, random_fill=True)
+    traffic = bench.traffic
+
+    await bench.run(cycles // 2)
+    await bench.clear()
+    await bench.run(cycles - cycles // 2)
+    await bench.drain()
+    idle_wait = await bench.wait_until("o_idle", 1, 400)
+    dut._log.info(f"idle {idle_wait} cycles after the last slot")
+    await bench.sweep()
+    await bench.wait_until("o_idle", 1, 400)
+
+    bench.check_failures(log_cover=True)
+    assert not traffic.live, "sweep left live blocks in the model"
+
+    wanted = ["same_cycle_mark_check", "check_after_mark", "same_word_frees_back_to_back", "fresh_mark_freed", "status_OK",
+              "status_WRONG_ORDER", "status_NOT_ALLOCATED", "busy_mark_buffer"]
+    wanted += [f"double_free_order_{order}" for order in range(max_order)]
+    missing = [name for name in wanted if bench.cover[name] == 0]
+    assert not missing, f"cover points never hit: {missing}"
+
+
+@cocotb.test()
+async def order_table_free_burst(dut):
+    """Back-to-back passed frees of one order, each in its own even word, while
+    the marks are already in the RAM. Every free writes its word back in the
+    cycle of the next free's read, which a table RAM must take without raising
+    o_busy."""
+    num_pages = int(os.environ["TB_NUM_PAGES"])
+    order = 1
+    bench = await start_bench(dut, 2)
+
+    # One block in every even word
+    words = (num_pages >> order) // 64
+    blocks = [64 * word for word in range(0, words, 2)][:BATCH_MAX]
+    for _ in range(2):
+        await run_slots(bench, [Slot(mark=(order, blocks))])
+        await run_slots(bench, [Slot(check=(order, block << order)) for block in blocks])
+
+    bench.check_failures(log_cover=True)
+    assert bench.cover["status_OK"] == 2 * len(blocks)
 
 
 @cocotb.test()
@@ -649,9 +628,7 @@ async def order_table_live_block_other_order(dut):
                                     Slot(check=(0, page))])
     results.append(("younger own-order mark after check", slots[0].expect, slots[2].expect))
 
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
+    bench.check_failures()
     expected = {
         "mark written": (ST_WRONG, ST_OK),
         "mark buffered": (ST_WRONG, ST_OK),
@@ -682,9 +659,7 @@ async def order_table_one_word_marks(dut):
     checks = [Slot(check=(0, block)) for slot in marks for block in slot.mark[1]]
     applied = await run_slots(bench, checks)
 
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
+    bench.check_failures()
     assert all(slot.expect == ST_OK for slot in applied)
     assert busy_with_marks == 0, f"o_busy high for {busy_with_marks} cycles under one-word marks"
 
@@ -752,9 +727,7 @@ async def order_table_take_out_races(dut):
             late += [Slot(check=(order, block)) for block in ahead + entry if block != page]
             await run_slots(bench, late)
 
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
+    bench.check_failures()
 
     # Each race timing must have occurred
     word = (page >> order) >> 6
@@ -828,9 +801,7 @@ async def order_table_clear_with_marks(dut):
         assert len(again) == len(marks)
         assert all(slot.expect == ST_OK for slot in fresh)
 
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
+    bench.check_failures()
 
 
 @cocotb.test()
@@ -895,9 +866,7 @@ async def order_table_batches_after_busy_low(dut):
 
     dut._log.info(f"{state['marks']} marks, o_busy high {bench.cover['busy_cycles']} cycles, "
                   f"longest stretch {bench.busy_longest}")
-    for failure in bench.failures[:20]:
-        dut._log.error(failure)
-    assert not bench.failures, f"{len(bench.failures)} failures"
+    bench.check_failures()
     assert bench.cover["busy_mark_buffer"] > 0, "the batches never raised o_busy"
     assert not traffic.live, "sweep left live blocks in the model"
 
