@@ -266,30 +266,12 @@ async def engine_stream(dut):
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
     await reset(dut)
     rng = random.Random(SEED + 1)
-    x1: Request | None = None
-    x2: Request | None = None
-    done = 0
-    no_space = 0
-    splits = 0
-    for index in range(3000):
-        await FallingEdge(dut.i_clk)
-        request = Request(rng, index) if rng.random() < 0.8 else None
-        dut.i_fire.value = int(request is not None)
-        if request is not None:
-            dut.i_op_code.value = request.op
-            dut.i_stream.value = request.stream
-            dut.i_slot.value = request.slot
-            drive_counts(dut, request.order, request.count, request.counts)
-        if x1 is not None:
-            dut.i_queue_block.value = pack([b for q in x1.queues for b in q], PAGE_W)
-        await Timer(1, unit="ps")
-        check_x1(dut, x1)
-        check_x2(dut, x2)
-        if x2 is not None:
-            done += 1
-            no_space += int(x2.split is None)
-            splits += int(x2.split is not None and x2.plan.src_order != x2.order)
-        x2, x1 = x1, request
+    requests = [Request(rng, index) if rng.random() < 0.8 else None for index in range(3000)]
+    fired = [request for request in requests if request is not None]
+    done = await run_requests(dut, requests)
+    assert done == len(fired)
+    no_space = sum(request.split is None for request in fired)
+    splits = sum(request.split is not None and request.plan.src_order != request.order for request in fired)
     dut._log.info("%d responses checked, %d NO_SPACE, %d with a split", done, no_space, splits)
     assert no_space > 0
     assert splits > done // 4
