@@ -109,6 +109,10 @@ class Bench:
         effects = self.regs.write(address, data, strobe, self.model)
         return transfer, effects
 
+    async def clear_thresholds(self) -> None:
+        for m in range(self.build.max_order):
+            await self.write(WMARK + 4 * m, 0)
+
     async def expect_read(self, address: int, expected: int, what: str = "") -> int:
         value = await self.port.read(address)
         if value != expected:
@@ -167,6 +171,17 @@ class Bench:
     def after_reset(self) -> None:
         self.regs.reset()
         self.history_start = len(self.env.scoreboard.history)
+
+    def apply_around(self, distance: int, apply: Callable[[], None]) -> None:
+        """Bring the model through a register write and the errors found around
+        it in the order the block takes them. A write in the event cycle or
+        before it comes first."""
+        if distance <= 0:
+            apply()
+            self.collect_errors()
+        else:
+            self.collect_errors()
+            apply()
 
     # Error log
 
@@ -292,6 +307,24 @@ class Bench:
             duration,
         )
         return duration
+
+
+def spread_around(values: list[int]) -> bool:
+    """Whether the distances of a set of races fall before, on and after zero."""
+    return min(values) < 0 and 0 in values and max(values) > 0
+
+
+async def pop_record(port: RegisterPort) -> tuple[int, int]:
+    """Read and pop the oldest record, without the model."""
+    info, page = await port.read_many([ERR_INFO, ERR_PAGE])
+    await port.write(ERR_POP, 1)
+    return info, page
+
+
+async def write_ranges(bench: Bench, ranges: list[tuple[int, int]]) -> None:
+    for i, (base, count) in enumerate(ranges):
+        await bench.write(RSV_BASE + 4 * i, base)
+        await bench.write(RSV_COUNT + 4 * i, count)
 
 
 def decode_error(build, rng: random.Random) -> Request:
@@ -440,8 +473,7 @@ async def test_reg_read_write(dut):
     await bench.check_all(" after the storage registers")
 
     # Thresholds back to 0, so the interrupt bits below are not disturbed
-    for m in range(env.build.max_order):
-        await bench.write(WMARK + 4 * m, 0)
+    await bench.clear_thresholds()
     await bench.write(IRQ_STATUS, IRQ_ALL)
     await bench.check_irq(" after clearing every bit")
 
@@ -594,8 +626,7 @@ async def test_reg_counts_after_traffic(dut):
         await bench.check_all(f" after clearing round {index}")
     traffic.stop()
 
-    for m in range(build.max_order):
-        await bench.write(WMARK + 4 * m, 0)
+    await bench.clear_thresholds()
     await env.free_all()
     await bench.quiesce()
     await bench.check_all(" after every block was freed")
@@ -706,8 +737,7 @@ async def threshold_grid(bench: Bench, what: str) -> int:
             await bench.write(WMARK + 4 * m, capacities[m] + offset)
         await bench.expect_read(WMARK_STATUS, expected, f" with every threshold at AVAIL + {offset}{what}")
         checks += 1
-    for m in range(build.max_order):
-        await bench.write(WMARK + 4 * m, 0)
+    await bench.clear_thresholds()
     await bench.write(IRQ_STATUS, IRQ_LOW_WATER)
     await bench.check_irq(what)
     return checks
@@ -878,9 +908,7 @@ async def pop_under_traffic(bench: Bench, stop: list, popped: list) -> None:
         if level > LOG_DEPTH:
             bench.fail(f"ERR_LEVEL reads {level}")
         if level:
-            info, page = await port.read_many([ERR_INFO, ERR_PAGE])
-            await port.write(ERR_POP, 1)
-            popped.append((info, page))
+            popped.append(await pop_record(port))
         else:
             await bench.env.cycles(bench.rng.randrange(1, 12))
 
@@ -906,9 +934,7 @@ async def test_reg_error_log_under_traffic(dut):
     await popper
     await bench.quiesce()
     while await port.read(ERR_LEVEL):
-        info, page = await port.read_many([ERR_INFO, ERR_PAGE])
-        await port.write(ERR_POP, 1)
-        popped.append((info, page))
+        popped.append(await pop_record(port))
     dropped = await port.read(ERR_DROPPED)
     await bench.expect_read(ERR_INFO, 0, " with the log empty")
     await bench.expect_read(ERR_PAGE, 0, " with the log empty")
@@ -1037,13 +1063,7 @@ async def clear_race(bench: Bench, bit: int, make: Callable[[], Request], latenc
             f"{'set' if expected else 'clear'}"
         )
 
-    # Bring the model to the same place
-    if distance > 0:
-        bench.collect_errors()
-        regs.write(IRQ_STATUS, bit, 0xF, bench.model)
-    else:
-        regs.write(IRQ_STATUS, bit, 0xF, bench.model)
-        bench.collect_errors()
+    bench.apply_around(distance, lambda: regs.write(IRQ_STATUS, bit, 0xF, bench.model))
     return distance
 
 
@@ -1130,7 +1150,7 @@ async def test_reg_irq(dut):
             distances.setdefault(("DROPPED", name), []).append(distance)
     dut._log.info("clearing write minus event cycle, per race: %s", distances)
     for key, values in distances.items():
-        if not (min(values) < 0 and 0 in values and max(values) > 0):
+        if not spread_around(values):
             env.fail(f"the {key[0]} races of a {key[1]} error did not put the clearing write before, in and after the event cycle: {values}")
 
     await bench.quiesce()
@@ -1163,21 +1183,21 @@ async def test_reg_error_log_races(dut):
     dut._log.info("a record meets the full log %d cycles after the request is presented", latency)
     await bench.write(IRQ_ENABLE, IRQ_ERROR | IRQ_DROPPED)
 
+    async def race(address: int, data: int, offset: int, apply: Callable[[], None]) -> tuple[int, int]:
+        """Write offset cycles from a record's arrival at the full log, and
+        return the write and arrival cycles."""
+        _, write_cycle, event = await placed_write(bench, make, address, data, latency, offset)
+        bench.apply_around(write_cycle - event, apply)
+        await bench.quiesce()
+        return write_cycle, event
+
     # A pop in the arrival cycle makes room first
     distances = {"pop": [], "clear": []}
     for offset in (-1, 0, 1, 0):
         await fill()
         dropped = log.dropped
-        ticket, write_cycle, event = await placed_write(bench, make, ERR_POP, 1, latency, offset)
-        distance = write_cycle - event
-        distances["pop"].append(distance)
-        if distance <= 0:
-            log.pop_head()
-            bench.collect_errors()
-        else:
-            bench.collect_errors()
-            log.pop_head()
-        await bench.quiesce()
+        write_cycle, event = await race(ERR_POP, 1, offset, log.pop_head)
+        distances["pop"].append(write_cycle - event)
         level, seen = await port.read_many([ERR_LEVEL, ERR_DROPPED])
         if (level, seen) != (log.level, log.dropped):
             env.fail(
@@ -1189,16 +1209,8 @@ async def test_reg_error_log_races(dut):
     # A drop in the cycle of a write to ERR_DROPPED is counted after the clear
     for offset in (-1, 0, 1, 0):
         await fill()
-        ticket, write_cycle, event = await placed_write(bench, make, ERR_DROPPED, 0, latency, offset)
-        distance = write_cycle - event
-        distances["clear"].append(distance)
-        if distance <= 0:
-            log.clear_dropped()
-            bench.collect_errors()
-        else:
-            bench.collect_errors()
-            log.clear_dropped()
-        await bench.quiesce()
+        write_cycle, event = await race(ERR_DROPPED, 0, offset, log.clear_dropped)
+        distances["clear"].append(write_cycle - event)
         seen = await port.read(ERR_DROPPED)
         if seen != log.dropped:
             env.fail(
@@ -1208,7 +1220,7 @@ async def test_reg_error_log_races(dut):
         await bench.check_all(" after an ERR_DROPPED race")
     dut._log.info("write cycle minus arrival cycle, per race: %s", distances)
     for name, values in distances.items():
-        if not (min(values) < 0 and 0 in values and max(values) > 0):
+        if not spread_around(values):
             env.fail(f"the {name} races did not put the write before, in and after the arrival cycle: {values}")
 
     await bench.pop_all()
@@ -1273,7 +1285,7 @@ async def test_reg_error_log_tie(dut):
             )
         await bench.pop_all()
     dut._log.info("decode minus check finding cycle, per pair: %s", seen)
-    if not (min(seen) < 0 and 0 in seen and max(seen) > 0):
+    if not spread_around(seen):
         env.fail(f"the pairs did not put the decode error before, with and after the check error: {seen}")
     await bench.write(IRQ_ENABLE, 0)
     await bench.check_all(" at the end")
@@ -1417,9 +1429,7 @@ async def test_reg_reinit(dut):
     env.set_backpressure([1.0, 0.5, 0.8, 0.3][: env.streams])
     traffic.start()
     await env.cycles(60)
-    for i, (base, count) in enumerate(ranges):
-        await bench.write(RSV_BASE + 4 * i, base)
-        await bench.write(RSV_COUNT + 4 * i, count)
+    await write_ranges(bench, ranges)
     for i, (base, count) in enumerate(ranges):
         await bench.expect_read(RSV_BASE + 4 * i, base)
         await bench.expect_read(RSV_COUNT + 4 * i, count)
@@ -1472,10 +1482,7 @@ async def test_reg_reinit(dut):
     await check_new_pool(bench, " on the first new pool")
 
     # Idle rebuilds: two single writes, then one with a second REINIT and a zero write inside it
-    ranges = second_ranges(build, rng)
-    for i, (base, count) in enumerate(ranges):
-        await bench.write(RSV_BASE + 4 * i, base)
-        await bench.write(RSV_COUNT + 4 * i, count)
+    await write_ranges(bench, second_ranges(build, rng))
     await bench.reinit()
     await check_new_pool(bench, " on the second new pool")
     single = await bench.reinit()
