@@ -102,6 +102,11 @@ class Bench:
     def fail(self, message: str) -> None:
         self.env.fail(message)
 
+    async def finish(self) -> None:
+        """Compare every register with the model and end the test."""
+        await self.check_all(" at the end")
+        await self.env.finish()
+
     # Register access with the model
 
     async def write(self, address: int, data: int, strobe: int = 0xF, at: Optional[int] = None) -> tuple[Transfer, dict]:
@@ -508,8 +513,7 @@ async def test_reg_read_write(dut):
     await bench.pop_all()
     await bench.write(ERR_POP, 1)
     await bench.expect_read(ERR_LEVEL, 0, " after a pop of an empty log")
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 # PSLVERR
@@ -690,8 +694,7 @@ async def test_reg_avail_lag(dut):
         measured += 1
     dut._log.info("%d requests each checked AVAIL and WMARK_STATUS %d cycles after the response", measured, AVAIL_SETTLE)
     await bench.quiesce()
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 async def threshold_grid(bench: Bench, what: str) -> int:
@@ -762,8 +765,7 @@ async def test_reg_watermark_thresholds(dut):
     await bench.quiesce()
     checks += await threshold_grid(bench, " on a nearly empty pool")
     dut._log.info("%d threshold settings checked", checks)
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 # Error log
@@ -838,8 +840,7 @@ async def test_reg_error_log_codes(dut):
     await bench.check_all(" after NO_SPACE responses")
     await env.free_all()
     await bench.quiesce()
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -896,8 +897,7 @@ async def test_reg_error_log_overflow(dut):
     await bench.quiesce()
     await bench.check_all(" after a mixed burst")
     await bench.pop_all()
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 async def pop_under_traffic(bench: Bench, stop: list, popped: list) -> None:
@@ -969,8 +969,7 @@ async def test_reg_error_log_under_traffic(dut):
     await bench.write(ERR_DROPPED, 0)
     await bench.write(IRQ_STATUS, IRQ_ALL)
     regs.log.reset()
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 # Interrupts
@@ -1157,8 +1156,7 @@ async def test_reg_irq(dut):
     await bench.write(ERR_DROPPED, 0)
     await bench.pop_all()
     await bench.write(IRQ_ENABLE, 0)
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -1226,8 +1224,7 @@ async def test_reg_error_log_races(dut):
     await bench.pop_all()
     await bench.write(ERR_DROPPED, 0)
     await bench.write(IRQ_ENABLE, 0)
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 async def error_latency(bench: Bench, make: Callable[[], Request]) -> int:
@@ -1288,8 +1285,7 @@ async def test_reg_error_log_tie(dut):
     if not spread_around(seen):
         env.fail(f"the pairs did not put the decode error before, with and after the check error: {seen}")
     await bench.write(IRQ_ENABLE, 0)
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 @cocotb.test(skip=known_issue("test_reg_status_idle"))
@@ -1352,8 +1348,7 @@ async def test_reg_status_idle(dut):
     env.monitors[0].ready_probability = 1.0
     dut._log.info("%d STATUS reads checked against acceptance and response cycles", checked)
     await bench.quiesce()
-    await bench.check_all(" at the end")
-    await env.finish()
+    await bench.finish()
 
 
 # Reinitialization
