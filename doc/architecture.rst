@@ -207,27 +207,30 @@ Reset pipeline
 ^^^^^^^^^^^^^^
 
 ``i_rst_n`` reaches one flop, ``rst_in_r`` in ``tkv_top``. Each unit that
-``tkv_top`` instantiates gets its own copy of ``rst_in_r`` one cycle later,
-and its ``i_rst_n`` port is tied to that copy. Submodules take the copy of
-their unit through their own ``i_rst_n`` port, so no unit changes its ports.
+``tkv_top`` instantiates, and each free map, gets its own copy of
+``rst_in_r`` one cycle later, and its ``i_rst_n`` port is tied to that copy.
+The copies are the bits of ``rst_copy``, and each is a flop of its own in
+one block of the generate loop ``g_rst_copy`` (``g_rst_copy[c].rst_n_r``).
+Submodules take the copy of their unit through their own ``i_rst_n`` port,
+so no unit changes its ports.
 
-=============================  ======  ==========================================
-Copy                           Count   Drives
-=============================  ======  ==========================================
-``g_map[m].rst_n_r``           10      ``tkv_free_map`` of order ``m`` with its
-                                       queue, pending buffer, levels, walker and
-                                       RAMs
-``rst_table_r``                1       ``tkv_order_table``, mark buffer, RAMs
-``rst_front_r``                1       ``tkv_frontend``, response slots, FIFO,
-                                       arbiter
-``rst_issue_r``                1       ``tkv_issue``
-``rst_split_r``                1       ``tkv_split_engine``
-``rst_merge_r``                1       ``tkv_coalesce``
-``rst_init_r``                 1       ``tkv_init``
-``rst_regs_r``                 1       ``tkv_regs``, watermark, error log
-``rst_top_r``                  1       The copies of the initializer's block and
-                                       clear below
-=============================  ======  ==========================================
+=============================  ===================  ======  ==========================================
+Copy                           Bit of ``rst_copy``  Count   Drives
+=============================  ===================  ======  ==========================================
+``rst_copy[RST_MAP+m]``        8 + ``m``            10      ``tkv_free_map`` of order ``m`` with its
+                                                            queue, pending buffer, levels, walker and
+                                                            RAMs
+``rst_table_r``                0 (``RST_TABLE``)    1       ``tkv_order_table``, mark buffer, RAMs
+``rst_front_r``                1 (``RST_FRONT``)    1       ``tkv_frontend``, response slots, FIFO,
+                                                            arbiter
+``rst_issue_r``                2 (``RST_ISSUE``)    1       ``tkv_issue``
+``rst_split_r``                3 (``RST_SPLIT``)    1       ``tkv_split_engine``
+``rst_merge_r``                4 (``RST_MERGE``)    1       ``tkv_coalesce``
+``rst_init_r``                 5 (``RST_INIT``)     1       ``tkv_init``
+``rst_regs_r``                 6 (``RST_REGS``)     1       ``tkv_regs``, watermark, error log
+``rst_top_r``                  7 (``RST_TOP``)      1       The copies of the initializer's block and
+                                                            clear below
+=============================  ===================  ======  ==========================================
 
 Every copy loads ``rst_in_r`` and nothing else, so every unit is reset at the
 same edge and leaves reset at the same edge. The reset is still synchronous
@@ -285,19 +288,25 @@ and ``wr_en`` of a level RAM      that drive them are reset
 A grep for ``i_rst_n`` outside ``always_ff`` reset branches and assertion
 blocks finds nothing once these are done.
 
+Synthesis would merge the copies")
+
 Synthesis would merge the copies into one flop, because they load the same
-net. Each copy is therefore its own ``always_ff`` in a generate loop or a
-named block, with ``(* keep *)`` on the process. A scratch run of Yosys with
-``read_slang`` and the flow's ``synth -flatten -run :fine`` and
-``synth -run fine:`` (plus ``opt -full`` and ``opt_merge -share_all``) kept
-four separate processes with ``(* keep *)`` as four flops, and merged four
-without it into one. A single process that loads a vector of copies is merged
-bit by bit even with the attribute, so every copy needs its own process. The
-flow maps flops one for one after that and OpenROAD does not merge them.
-``make gls`` checks the flow's netlist (``1_2_yosys.v``) with
-``syn/check_copies.py`` before it simulates it: every copy must be a flop of
-its own, the D pin of ``rst_in_r`` must be ``i_rst_n`` and that of every
-reset copy ``rst_in_r``. The small build has 65 copies.
+net. Each copy is therefore its own ``always_ff`` with ``(* keep *)`` on the
+process, in its own block of a generate loop: ``g_rst_copy`` for the reset
+copies, ``g_clear_copy`` for the clear copies and ``g_map`` for the copies of
+the initializer's block. A scratch run of Yosys with ``read_slang`` and the
+flow's ``synth -flatten -run :fine`` and ``synth -run fine:`` (plus
+``opt -full`` and ``opt_merge -share_all``) kept four separate processes
+with ``(* keep *)`` as four flops, and merged four without it into one. A
+single process that loads a vector of copies is merged bit by bit even with
+the attribute, so every copy needs its own process. The flow maps flops one
+for one after that and OpenROAD does not merge them. ``make gls`` checks the
+flow's netlist (``1_2_yosys.v``) with ``syn/check_copies.py`` before it
+simulates it: every copy (``g_rst_copy[c].rst_n_r``,
+``g_clear_copy[c].clear_r``, ``g_map[m].init_valid_r`` and every bit of
+``g_map[m].init_block_r``) must be a flop of its own, the D pin of
+``rst_in_r`` must be ``i_rst_n`` and that of every reset copy ``rst_in_r``.
+The small build has 65 copies.
 
 RTL simulation starts the pipeline registers low (declaration initial values,
 under ``ifndef SYNTHESIS`` only), because the concurrent assertions of every
@@ -393,17 +402,20 @@ The initializer's block and clear go to every map through its own copy,
 loaded one cycle after the initializer presents them and kept from merging
 like the reset copies:
 
-=========================  ===================================================
-Copy in ``g_map[m]``       Contents
-=========================  ===================================================
-``init_clear_r``           ``o_clear`` of the initializer, reset 0
-``init_valid_r``           ``o_blk.valid`` with ``o_blk.order == m``, reset 0
-``init_block_r``           The low ``log2(NUM_PAGES) - m`` bits of
-                           ``o_blk.block``, zero-extended on the update port
-=========================  ===================================================
+=============================  ===================================================
+Copy of map ``m``              Contents
+=============================  ===================================================
+``clear_copy[CLEAR_MAP+m]``    ``o_clear`` of the initializer, reset 0, in
+                               ``g_clear_copy``
+``g_map[m].init_valid_r``      ``o_blk.valid`` with ``o_blk.order == m``, reset 0
+``g_map[m].init_block_r``      The low ``log2(NUM_PAGES) - m`` bits of
+                               ``o_blk.block``, zero-extended on the update port
+=============================  ===================================================
 
 The order table and the issue unit get their own clear copies
-(``table_clear_r``, ``issue_clear_r``). The issue unit keeps taking
+(``table_clear_r`` and ``issue_clear_r``, bits ``CLEAR_TABLE`` and
+``CLEAR_ISSUE`` of ``clear_copy``, which ``CLEAR_MAP + m`` follows for the
+maps). The issue unit keeps taking
 ``o_blk`` straight from the initializer into its own input register. A
 map's update port takes the copy in place of the merge update whenever
 ``init_valid_r`` is set, as it takes ``o_blk`` today.
