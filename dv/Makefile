@@ -21,12 +21,50 @@ test: test-model $(addprefix test-,$(BUILDS))
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
+# Long builds run as several simulations of one compiled model, each with a
+# group of test modules, so make -j runs them side by side. A group is a
+# comma-separated list, and one more shard of the build takes every module
+# that no group names. The shards are merged into the files that a single run
+# writes. A filter given to make runs the build as one simulation.
+SHARDS_default := test_tkv_alloc test_tkv_regs,test_tkv_meet test_tkv_hazard,test_tkv_load
+SHARDS_small := test_tkv_corner,test_tkv_traffic test_tkv_rework,test_tkv_regs
+SHARDS_mid := test_tkv_traffic test_tkv_hazard,test_tkv_regs test_tkv_rework,test_tkv_corner,test_tkv_load
+SHARDS_chain := test_tkv_traffic
+
+comma := ,
+space := $(subst ,, )
+ifeq ($(origin COCOTB_TEST_FILTER),undefined)
+SPLIT_BUILDS := $(foreach build,$(BUILDS),$(if $(SHARDS_$(build)),$(build)))
+endif
+UNSPLIT_BUILDS := $(filter-out $(SPLIT_BUILDS),$(BUILDS) $(SWEEP_BUILDS))
+
+shard_numbers = $(shell seq 1 $(words $(SHARDS_$1) rest))
+shard_modules = $(if $(filter $2,$(words $(SHARDS_$1) rest)),$(subst $(space),$(comma),$(strip \
+  $(filter-out $(subst $(comma),$(space),$(SHARDS_$1)),$(subst $(comma),$(space),$(TEST_MODULES))))),$(word $2,$(SHARDS_$1)))
+
 # The results, figures and coverage of the last run are removed first.
 # cocotb removes them beside the run, and under make -j an old results file
 # can be taken as up to date, which skips the simulation.
-$(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)): test-%:
+$(addprefix test-,$(UNSPLIT_BUILDS)): test-%:
 	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
+
+define split_build
+.PHONY: test-$1 model-$1 $(addprefix shard-$1-,$(call shard_numbers,$1))
+
+model-$1:
+	rm -f $(addprefix $(BUILD_ROOT)/sim_$1/,results.xml targets.txt coverage.dat covers.txt)
+	$(MAKE) --no-print-directory BUILD=$1 $(BUILD_ROOT)/sim_$1/Vtop
+
+$(foreach shard,$(call shard_numbers,$1),shard-$1-$(shard)): shard-$1-%: model-$1
+	rm -rf $(BUILD_ROOT)/sim_$1/shard_$$*
+	mkdir -p $(BUILD_ROOT)/sim_$1/shard_$$*
+	$(MAKE) --no-print-directory BUILD=$1 SHARD=$$* SHARD_MODULES=$$(call shard_modules,$1,$$*) sim
+
+test-$1: $(addprefix shard-$1-,$(call shard_numbers,$1))
+	$(PYTHON) $(DV_DIR)/tb/tkv_shards.py $(BUILD_ROOT)/sim_$1 $(addprefix $(BUILD_ROOT)/sim_$1/shard_,$(call shard_numbers,$1))
+endef
+$(foreach build,$(SPLIT_BUILDS),$(eval $(call split_build,$(build))))
 
 # Every corner of the parameter ranges, outside CI. Each build compiles on
 # its own, so run it with make -k -j.
@@ -75,9 +113,15 @@ COMPILE_ARGS += --assert
 COMPILE_ARGS += -Wno-UNOPTFLAT
 # Line coverage is compiled into every build, so make test also measures
 # what make coverage reports. TKV_COVERAGE=0 leaves it out.
+# A shard of a split build writes its results beside its own run
+RUN_DIR := $(SIM_BUILD)$(if $(SHARD),/shard_$(SHARD))
+ifneq ($(SHARD),)
+COCOTB_TEST_MODULES := $(SHARD_MODULES)
+COCOTB_RESULTS_FILE := $(RUN_DIR)/results.xml
+endif
 ifneq ($(TKV_COVERAGE),0)
 COMPILE_ARGS += --coverage-line
-COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+COCOTB_PLUSARGS += +verilator+coverage+file+$(RUN_DIR)/coverage.dat
 endif
 COMPILE_ARGS += $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py gflags $(BUILD))
 
@@ -106,7 +150,7 @@ BUILD_ARGS += -j $(COMPILE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 export PYTHONPATH := $(DV_DIR)/tb:$(DV_DIR)/tests:$(DV_DIR)/model:$(PYTHONPATH)
 export TKV_BUILD := $(BUILD)
-export TKV_RESULTS := $(SIM_BUILD)/targets.txt
+export TKV_RESULTS := $(RUN_DIR)/targets.txt
 
 include $(shell $(PYTHON) -m cocotb_tools.config --makefiles)/Makefile.sim
 
