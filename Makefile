@@ -54,15 +54,18 @@ top-sim:
 coverage: top-sim
 	$(MAKE) -C dv coverage
 
-# What CI runs, with make -k -j so that the independent parts go side by side
-ci: lint test elab coverage formal mutants
+# What CI runs, with make -k -j so that the independent parts go side by side.
+# make starts prerequisites in the order listed, so the longest chains come
+# first: the top-level simulations, then the mutants and the proofs.
+ci: top-sim mutants formal unit elab lint test coverage
 
 # SymbiYosys proofs, one solver process each. sby exits nonzero on a failed,
 # undecided or timed-out proof, and the status file must then read PASS.
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_PROOFS := split_plan free_queue rsp_slots order_table frontend_order frontend_claim \
-  frontend_fair issue top_own
+# Longest proofs first
+FORMAL_PROOFS := top_own free_queue frontend_fair order_table rsp_slots frontend_claim \
+  split_plan frontend_order issue
 FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2 yosys-abc
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
@@ -81,8 +84,10 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@echo "formal-$*: PASS in $$(grep -o 'Elapsed clock time.*' $(FORMAL_DIR)/$*.log)"
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each on its own copy of
-# rtl/ and dv/ under build/mutants
-MUTANT_JOBS ?= 3
+# rtl/ and dv/ under build/mutants. Every run takes a job slot of make, and at
+# most MUTANT_JOBS run at once, so that the mutants leave slots to the
+# top-level simulations.
+MUTANT_JOBS ?= 4
 
 .PHONY: mutants
 
