@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
@@ -26,6 +27,11 @@ SUMMARY = re.compile(r"TESTS=(\d+)\s+PASS=(\d+)\s+FAIL=(\d+)")
 # A test that failed, or an RTL assertion that stopped the simulation, before
 # the run could print its summary
 FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed|%Error: \S+: Assertion failed in ")
+
+# Rough run times in seconds of a test on CI, so that the longest runs start
+# first. Anything not listed counts as a short run.
+COST = {"unit:free_map": 600, "top:chain": 200, "unit:order_table": 190, "unit:split_plan": 190,
+        "unit:init": 190, "unit:regs": 180, "top:small": 150}
 
 
 @dataclass(frozen=True)
@@ -78,19 +84,28 @@ def apply(mutant: Mutant, dest: Path) -> str | None:
     return None
 
 
-def test_command(test: str, dest: Path) -> tuple[list[str], dict[str, str]]:
-    """A test is top:BUILD:REGEX or unit:NAME[:TESTCASE]."""
+def test_command(test: str, dest: Path, first_failure: bool = False) -> tuple[list[str], dict[str, str]]:
+    """A test is top:BUILD:REGEX or unit:NAME[:TESTCASE]. With first_failure
+    the run stops at its first failed test, which is all a kill needs."""
     parts = test.split(":")
+    # Each run holds one job of the make that started us, so its own make
+    # must not join that job server, and it compiles on one core
+    env = {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS")}
     # Pytest must show the cocotb summary of a passing run too
-    env = dict(os.environ, TMPDIR="/tmp", PYTEST_ADDOPTS="-s")
+    env.update(TMPDIR="/tmp", PYTEST_ADDOPTS="-s")
+    stop = ""
+    if first_failure:
+        env["COCOTB_MAX_FAILURES"] = "1"
+        stop = " -x"
+        env["PYTEST_ADDOPTS"] += stop
     if parts[0] == "top" and len(parts) == 3:
         command = ["make", "--no-print-directory", "-C", str(dest / "dv"), f"test-{parts[1]}",
-                   f"COCOTB_TEST_FILTER='{parts[2]}'", "TKV_COVERAGE=0"]
+                   f"COCOTB_TEST_FILTER='{parts[2]}'", "TKV_COVERAGE=0", "COMPILE_JOBS=1"]
         return command, env
     if parts[0] == "unit" and len(parts) in (2, 3):
         if len(parts) == 3:
             env["TESTCASE"] = parts[2]
-            env["PYTEST_ADDOPTS"] = f"-s -k {parts[2]}"
+            env["PYTEST_ADDOPTS"] = f"-s{stop} -k {parts[2]}"
         command = ["make", "--no-print-directory", "-C", str(dest / "dv" / "unit" / parts[1]), "test",
                    f"BUILD_DIR={dest / 'build' / 'unit' / parts[1]}"]
         return command, env
@@ -103,9 +118,9 @@ def elaborates(dest: Path) -> bool:
     return subprocess.run(command, capture_output=True, check=False).returncode == 0
 
 
-def run_test(test: str, dest: Path, log: Path) -> str:
+def run_test(test: str, dest: Path, log: Path, first_failure: bool = False) -> str:
     """Outcome of one test run: passed, failed or error."""
-    command, env = test_command(test, dest)
+    command, env = test_command(test, dest, first_failure)
     try:
         done = subprocess.run(command, env=env, capture_output=True, text=True, timeout=RUN_TIMEOUT, check=False)
         output = done.stdout + done.stderr
@@ -143,12 +158,52 @@ def run_mutant(mutant: Mutant, work: Path) -> tuple[Mutant, str, str]:
         return mutant, "stale", problem
     if not elaborates(dest):
         return mutant, "error", "the faulty copy does not elaborate, which is no kill"
-    outcome = run_test(mutant.test, dest, dest / "run.log")
+    outcome = run_test(mutant.test, dest, dest / "run.log", first_failure=True)
     verdict = {"failed": "killed", "passed": "survived", "error": "error"}[outcome]
     detail = f"log in {dest / 'run.log'}"
     if verdict == "error":
         detail = f"build error, crash or time-out, which is no kill ({detail})"
     return mutant, verdict, detail
+
+
+def cost(test: str) -> int:
+    return COST.get(":".join(test.split(":")[:2]), 0)
+
+
+class JobServer:
+    """Job slots of the make that started us, from the job server FIFO named
+    in MAKEFLAGS. We hold one slot already, the one make gave this recipe, and
+    take one more from make for every further run at the same time. Without a
+    FIFO every worker runs at once."""
+
+    def __init__(self) -> None:
+        self.fd = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        auth = [flag.split("=", 1)[1] for flag in os.environ.get("MAKEFLAGS", "").split()
+                if flag.startswith("--jobserver-auth=")]
+        if auth and auth[-1].startswith("fifo:"):
+            self.fd = os.open(auth[-1][len("fifo:"):], os.O_RDWR)
+        elif auth:
+            # The pipe of an older make is closed for a recipe that is not a
+            # make, and its descriptor numbers may name other files by now
+            print("warning: make has no job server FIFO, so every worker runs at once", file=sys.stderr)
+
+    def acquire(self) -> bytes | None:
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.fd is None:
+            return b""
+        return os.read(self.fd, 1)
+
+    def release(self, token: bytes | None) -> None:
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif token:
+            os.write(self.fd, token)
 
 
 def main() -> int:
@@ -172,20 +227,39 @@ def main() -> int:
         mutants = [mutant for mutant in mutants if mutant.ident in args.only]
 
     # Every test must pass on the design as it is, or a kill means nothing.
-    # The baseline runs each build or unit once with every test it is named with.
+    # The baseline runs each build or unit once with every test it is named
+    # with. It shares the pool with the mutants, and a verdict is only taken
+    # once every run is done.
     tests = baseline_tests(mutant.test for mutant in mutants if not mutant.test.startswith("waived"))
     base = args.work / "base"
     copy_tree(base)
+    slots = JobServer()
+
+    def held(work):
+        token = slots.acquire()
+        try:
+            return work()
+        finally:
+            slots.release(token)
+
+    runs = [(cost(test), "base", index, test) for index, test in enumerate(tests)]
+    runs += [(cost(mutant.test), "mutant", index, mutant) for index, mutant in enumerate(mutants)]
+    runs.sort(key=lambda run: -run[0])
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = list(pool.map(lambda item: (item[1], run_test(item[1], base, base / f"{item[0]:02d}.log")),
-                                  enumerate(tests)))
+        futures = {}
+        for _, kind, index, item in runs:
+            if kind == "base":
+                work = (lambda index=index, item=item: run_test(item, base, base / f"{index:02d}.log"))
+            else:
+                work = (lambda item=item: run_mutant(item, args.work))
+            futures[(kind, index)] = pool.submit(held, work)
+        baselines = [(test, futures[("base", index)].result()) for index, test in enumerate(tests)]
+        results = [futures[("mutant", index)].result() for index in range(len(mutants))]
+
     for test, outcome in baselines:
         print(f"baseline  {test:<50} {outcome}")
         if outcome != "passed":
             problems.append(f"the test {test} does not pass on the design as it is ({outcome})")
-
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda mutant: run_mutant(mutant, args.work), mutants))
 
     for mutant, verdict, detail in results:
         print(f"{mutant.ident:<5} {mutant.kind:<8} {mutant.path}:{mutant.line:<5} {verdict:<9} {mutant.test}  {detail}")
