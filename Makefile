@@ -45,14 +45,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test: unit top
 
 top: top-sim
-	$(MAKE) -C dv targets
+	$(MAKE) -C dv targets BUILD_ROOT=$(BUILD_DIR)
 
 top-sim:
-	$(MAKE) -C dv test
+	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR)
 
 # Coverage is read from the same top-level runs as make test
 coverage: top-sim
-	$(MAKE) -C dv coverage
+	$(MAKE) -C dv coverage BUILD_ROOT=$(BUILD_DIR)
 
 # What CI runs, with make -k -j so that the independent parts go side by side.
 # make starts prerequisites in the order listed, so the longest chains come
