@@ -57,7 +57,7 @@ coverage: top-sim
 # What CI runs, with make -k -j so that the independent parts go side by side.
 # make starts prerequisites in the order listed, so the longest chains come
 # first: the top-level simulations, then the mutants and the proofs.
-ci: top-sim mutants formal unit elab lint test coverage
+ci: top-sim mutants formal unit-free_map unit elab lint test coverage
 
 # SymbiYosys proofs, one solver process each. sby exits nonzero on a failed,
 # undecided or timed-out proof, and the status file must then read PASS.

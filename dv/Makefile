@@ -16,7 +16,7 @@ ifeq ($(BUILD),)
 .PHONY: $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
 
 # The builds are independent, so make -j runs them side by side
-test: test-model $(addprefix test-,$(BUILDS))
+test: $(addprefix test-,$(BUILDS)) test-model
 
 test-model:
 	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
