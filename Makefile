@@ -48,7 +48,7 @@ top: top-sim
 	$(MAKE) -C dv targets BUILD_ROOT=$(BUILD_DIR)
 
 top-sim:
-	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR)
+	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
 
 # Coverage is read from the same top-level runs as make test
 coverage: top-sim

@@ -144,9 +144,12 @@ COCOTB_TEST_FILTER ?= '$(BUILD_TESTS)'
 endif
 
 # Lean C++ builds keep the compile inside the time budget of CI. Set
-# COMPILE_JOBS=1 when make -j runs several builds side by side.
+# COMPILE_JOBS=1 when make -j runs several builds side by side. An empty
+# COMPILE_JOBS leaves the compile to the job slots of the make above, as in
+# CI, so that the compiles take no cores beyond those slots from the proofs
+# and their wall-clock limits.
 COMPILE_JOBS ?= 2
-BUILD_ARGS += -j $(COMPILE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+BUILD_ARGS += $(if $(COMPILE_JOBS),-j $(COMPILE_JOBS)) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 export PYTHONPATH := $(DV_DIR)/tb:$(DV_DIR)/tests:$(DV_DIR)/model:$(PYTHONPATH)
 export TKV_BUILD := $(BUILD)
