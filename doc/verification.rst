@@ -90,7 +90,10 @@ Formal proofs
 with one solver process. Every harness drives its unit through the ports
 under the rules that the neighbours keep and checks it against a small model
 written from the documents. Each property is also an assertion at the end of
-the RTL module, so it runs in every Verilator test.
+the RTL module, so it runs in every Verilator test. A proof that reaches its
+wall-clock limit fails. The limit is 600 s, and 1,200 s for the two ownership
+proofs and the free queue's, which took 193 to 307 s alone and ran past
+600 s in a run of ``make -k -j8 ci`` on a machine busy with other work.
 
 =====================  ===============================================  ==================
 Proof                  Property                                         Kind

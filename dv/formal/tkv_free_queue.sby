@@ -1,6 +1,6 @@
 # Free queue order and block conservation, proved by k-induction
 [options]
-timeout 600
+timeout 1200
 mode prove
 depth 2
 

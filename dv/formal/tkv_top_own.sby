@@ -21,7 +21,7 @@
 # bits 5:0, 12 and 31, because with every page bit free the same proof ran
 # past the time-out. A second request in the window also ran past it.
 [options]
-timeout 600
+timeout 1200
 mode bmc
 depth 52
 

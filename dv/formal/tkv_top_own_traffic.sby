@@ -29,7 +29,7 @@
 # because the front end answers the others at acceptance (frontend_order
 # proves it), and larger batches are left out to keep the solver fast.
 [options]
-timeout 600
+timeout 1200
 mode bmc
 depth 26
 
