@@ -87,8 +87,12 @@ The ports, registers and behaviour are specified in
 
 ## Testing
 
-The test command is `make -k -j4 ci`. `.ci/run` installs cocotb and pytest in
-a virtual environment and then runs it.
+The test command is `make -k -j8 ci`. `.ci/run` installs cocotb and pytest in
+a virtual environment and then runs it. The default, small, mid and chain
+builds each run as several simulations of one compiled model, split by test
+module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
+Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
+once.
 
 | Target | What it runs |
 | --- | --- |
