@@ -286,9 +286,9 @@ figure. This was read in OpenSTA's corner mapping and seen with
 `report_dcalc` on an XOR2 cell of the register block after clock-tree
 synthesis.
 
-The gate-level run (`make gls`) synthesizes the small build (95,581 cells,
-six fakeregfile_64x64, on this commit's RTL except the ID register's
-version) and passes
+The gate-level run (`make gls`) synthesizes the small build (96,322 cells,
+six fakeregfile_64x64, on the RTL of ca1d118, which is this commit's RTL),
+checks that its 65 reset and clear copies are flops of their own, and passes
 `test_alloc_every_order` in Icarus against the reference model, started from
 X, with every control output known in reset and in the first cycle after it.
 The netlist is the synthesized one, not a routed one.
