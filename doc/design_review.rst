@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan has been reviewed four times, each time by reviewers who had no
+The plan has been reviewed five times, each time by reviewers who had no
 part in the design and read only the requirements and the plan, never the RTL
 or the tests. Their job was to break it. They worked concrete cases through
 the plan step by step and reported only faults they could show with a failing
@@ -29,6 +29,9 @@ case.
   walker take and a pending write, a refill racing inserts and removes below
   its word, back-to-back frees and the chain build's free bound, and found
   them covered.
+
+Rows W1 to W4 came from the top-level tests and from the checks that moved
+to the ports, after the fifth review's fixes were built.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -515,3 +518,58 @@ Fifth review
      - No change in the design. The budget says so, and at MAX_ORDER 4 the
        case is measured against the free bound of 16.
      - ``test_free_behind_refill_wait``
+
+Findings of the tests
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A lone stream, a full queue at order 0 with three more free blocks in
+       the bitmap, FREE F0 of a block whose buddy is live, then an ALLOC.
+       F0's claim counted one entry at order 0, so the queue showed 15 spare
+       entries and the repeat that the interface gives a lone stream was
+       refused. The ALLOC was accepted two cycles late.
+     - Medium
+     - The repeat right after a FREE is judged from the spare entries before
+       that FREE. Where the FREE's buddy is free and queued, the request on
+       the repeat can wait inside for one block of refill, which the
+       interface now states.
+     - ``test_free_behind_refill_wait`` (six variants below the queue and
+       four merging ones)
+   * - W2
+     - Chain build, seed 902: CTRL.REINIT written in the cycle after an
+       ALLOC of stream 6 rose, with the seven other streams flooding FREEs
+       that fail decoding. The arbiter's own pointer had moved past the
+       dropped grant, so all seven FREEs went first after the rebuild (8 of
+       the 10 cycles that ``3 + (NUM_STREAMS - 1)`` allows).
+     - Low
+     - A grant dropped by the write takes the arbiter's pointer back too,
+       and the turn owner's wait bits are cleared while acceptance is
+       stopped. The same case now takes 2 cycles.
+     - ``test_reinit_turn_among_free_flood``, ``test_reinit_turn_fairness``,
+       the arbiter's unit test in ``dv/unit/bank_ram``
+   * - W3
+     - The testbench read the start of a REINIT's rebuild from the
+       initializer inside the design, so a design that waited too long or too
+       little for an idle engine was timed against its own wait.
+     - Medium
+     - The idle wait is bounded from the ports alone and the rebuild time is
+       checked against that range. The interface says that ``W`` can only be
+       bounded at the ports.
+     - Every REINIT of ``make test``, ``test_reinit_with_alloc_in_write_cycle``
+   * - W4
+     - A copy of the design without the walker bubble passed every test that
+       loads the walker, and no test starts the bubble.
+     - Low
+     - No change in the design. The port hold lets through at most one
+       starving read for each order that joins a wait, so the bubble is a
+       backup. Its cover point is listed as never hit.
+     - ``test_refill_behind_early_frees``, ``test_refill_wait_grows``
