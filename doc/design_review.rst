@@ -536,7 +536,8 @@ Findings of the tests
        the bitmap, FREE F0 of a block whose buddy is live, then an ALLOC.
        F0's claim counted one entry at order 0, so the queue showed 15 spare
        entries and the repeat that the interface gives a lone stream was
-       refused. The ALLOC was accepted two cycles late.
+       refused. The ALLOC was accepted two cycles after F0 instead of in the
+       next one.
      - Medium
      - The repeat right after a FREE is judged from the spare entries before
        that FREE. Where the FREE's buddy is free and queued, the request on
