@@ -288,8 +288,6 @@ and ``wr_en`` of a level RAM      that drive them are reset
 A grep for ``i_rst_n`` outside ``always_ff`` reset branches and assertion
 blocks finds nothing once these are done.
 
-Synthesis would merge the copies")
-
 Synthesis would merge the copies into one flop, because they load the same
 net. Each copy is therefore its own ``always_ff`` with ``(* keep *)`` on the
 process, in its own block of a generate loop: ``g_rst_copy`` for the reset
@@ -2654,8 +2652,9 @@ Registered state
   The orders that the allocation holding the turn waited for in the previous
   cycle: its short mask (``o_short``) and the busy maps it touches, ORed
   into the register for as long as the same request holds the turn, and
-  cleared when it is accepted or loses the turn, and in every cycle with
-  ``i_accept_en`` low, so a REINIT's rebuild leaves nothing in it. A registered copy of the
+  cleared when it is accepted or loses the turn. In every cycle with
+  ``i_accept_en`` low it is frozen, so a REINIT's rebuild, which keeps every
+  map busy, adds nothing to it and no order of the wait comes back. A registered copy of the
   turn owner tells that the same request still holds it, because a request
   can only change after a cycle in which its stream is not known. A separate
   bit records that it waited for the order table. The free-starve test reads
@@ -2725,22 +2724,22 @@ passed and the fairness rule does not apply:
   other.
 - *Repeat grant.* A stream accepted in ``t`` on a grant that was not a
   repeat keeps its ready for ``t+1`` while no other stream is valid, nothing
-  is busy, every order has 16 spare entries after the accepted request (or
-  before it, when that request is a FREE entering the engine) or is stocked, a response slot of the stream is still free after the request
+  is busy, every order has 16 spare entries after the accepted request or
+  is stocked, a response slot of the stream is still free after the request
   accepted in ``t``, and the issue queue with the request in acceptance
   holds at most three. Sixteen entries are the most any request takes at one order,
-  so the unknown next request does not wait inside for the walker, with two
-  exceptions. A stocked order counts as never short, and a FREE in flight
+  so the unknown next request does not wait inside for the walker, with one
+  exception. A stocked order counts as never short, and a FREE in flight
   whose insert pushes the last entry of a full, stocked queue out to the
   bitmap leaves that order one block short, which the FREE's claim does not
   cover. A request then waits inside for the refill (11 to 13 cycles instead
   of 5 to 7 in ``test_lone_batch_behind_free_insert``), within its latency
-  bound. A FREE in acceptance whose buddy is free and queued takes that
-  block from the queue, which the repeat after it does not count, so the
-  request on the repeat can wait inside for one block of refill. We leave
-  the FREE's claim out there because the FREE takes a queued block only when
-  its buddy is free and queued, and counting it every time refused the
-  repeat that the interface gives a lone stream whenever the queue was full. The cycle
+  bound. The claim of a FREE in acceptance counts although the FREE takes a
+  queued block only when its buddy is free and queued, so with a full queue
+  the repeat after a FREE is refused where the interface would give it.
+  Leaving the claim out gave that repeat, but then a merging FREE delayed a
+  batch taken on the repeat by 7 to 11 cycles, past the 4 cycles that a free
+  may delay an allocation. The cycle
   ``t+1`` that accepts it grants nothing, because its claim is not known
   yet. In ``t+2`` ``dec_r`` of that stream holds the accepted request's
   decode: it is ``acc_claim`` of ``t+2`` and joins ``claim_r`` at the end of

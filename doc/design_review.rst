@@ -31,7 +31,10 @@ case.
   them covered.
 
 Rows W1 to W4 came from the top-level tests and from the checks that moved
-to the ports, after the fifth review's fixes were built.
+to the ports, after the fifth review's fixes were built. Rows W5 to W9 came
+from a review of the RTL written for rows W1 and W2 and of the top's copy
+loops, read against the interface and this document, with runs of the
+merging case on two sweep builds.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -539,12 +542,11 @@ Findings of the tests
        refused. The ALLOC was accepted two cycles after F0 instead of in the
        next one.
      - Medium
-     - The repeat right after a FREE is judged from the spare entries before
-       that FREE. Where the FREE's buddy is free and queued, the request on
-       the repeat can wait inside for one block of refill, which the
-       interface now states.
+     - None. Judging the repeat from the spare entries before the FREE gave
+       the repeat, but broke the delay bound of row W5, so the claim counts
+       and the case is a known miss of the test.
      - ``test_free_behind_refill_wait`` (six variants below the queue and
-       four merging ones)
+       four merging ones), listed as a known miss
    * - W2
      - Chain build, seed 902: CTRL.REINIT written in the cycle after an
        ALLOC of stream 6 rose, with the seven other streams flooding FREEs
@@ -553,8 +555,7 @@ Findings of the tests
        the 10 cycles that ``3 + (NUM_STREAMS - 1)`` allows).
      - Low
      - A grant dropped by the write takes the arbiter's pointer back too,
-       and the turn owner's wait bits are cleared while acceptance is
-       stopped. The same case now takes 2 cycles.
+       so the stream keeps its place among the FREEs.
      - ``test_reinit_turn_among_free_flood``, ``test_reinit_turn_fairness``,
        the arbiter's unit test in ``dv/unit/bank_ram``
    * - W3
@@ -574,3 +575,49 @@ Findings of the tests
        starving read for each order that joins a wait, so the bubble is a
        backup. Its cover point is listed as never hit.
      - ``test_refill_behind_early_frees``, ``test_refill_wait_grows``
+   * - W5
+     - With the FREE's claim left out of the repeat test, a lone stream's
+       FREE F0 whose buddy is free and queued, then a BATCH of 16 at order 0
+       on the repeat. F0 takes the buddy from the full queue, so the batch
+       waits inside for one block of refill: 15 cycles at 2^16 pages and 16
+       at 2^20 with MAX_ORDER 7, against 7 to 8 after a FREE that takes no
+       queued block. The free delays the allocation by 7 to 11 cycles, past
+       the bound of 4. The FREE behind it took 16 of its 16 at MAX_ORDER 4
+       by inference from the same runs.
+     - High
+     - The claim of the FREE in acceptance counts in the repeat test again.
+     - ``test_free_behind_refill_wait`` (merging variants), run on
+       ``sweep_p16_o4_s1`` and ``sweep_p20_o7_s1`` with the claim left out
+   * - W6
+     - Clearing the turn owner's wait bits while acceptance is stopped let a
+       FREE of another stream probe an order of the owner's wait in the
+       first cycle after a rebuild, so that order could come back, which the
+       single count of each order in ``H`` does not allow.
+     - Medium
+     - The bits are frozen while ``i_accept_en`` is low, so the rebuild adds
+       nothing and nothing is dropped.
+     - ``test_reinit_turn_fairness``, ``test_reinit_turn_among_free_flood``
+       (both check ``H`` only, far above the holds seen)
+   * - W7
+     - ``rst_table_r`` to ``rst_top_r``, ``table_clear_r`` and
+       ``issue_clear_r`` in ``tkv_top`` are now names of bits of the copy
+       vectors, not registers, and keep the ``_r`` suffix.
+     - Low
+     - None yet. The names are kept so that the unit ports and the
+       ownership assertions read as before.
+     - Not applicable
+   * - W8
+     - The arbiter's restore takes priority over a grant in the same cycle.
+       The front end never grants while acceptance is stopped, but no
+       assertion states it.
+     - Low
+     - None yet.
+     - Not applicable
+   * - W9
+     - The unit test of the storage and arbiter leaves ``o_empty_nxt`` of
+       ``tkv_fifo`` unconnected, and a comment of the FIFO claims where the
+       push enters the gates, which the RTL does not control.
+     - Low
+     - None yet. The FIFO's own assertions and the front end's idle
+       assertion check ``o_empty_nxt`` in every top-level run.
+     - Every top-level test

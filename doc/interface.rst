@@ -126,9 +126,7 @@ an acceptance when any next request could go ahead, that is when every
 order's queue can still give a full batch or holds every free block of its
 order and the stream still has a free response slot after the request just
 accepted, and the request accepted on such a repeat is followed by a gap of
-one cycle. A repeat right after a FREE is judged without that FREE's own
-merge, so the request taken on it can wait inside for one block of refill
-within its latency bound. A lone stream is never held for another stream.
+one cycle. A lone stream is never held for another stream.
 
 A request that holds the allocation turn (it is the first ALLOC or BATCH from
 the turn pointer) is accepted at most ``H`` cycles after it takes the turn,

@@ -278,9 +278,6 @@ module tkv_frontend
   logic      [    MAX_ORDER-1:0]                 stocked_r;
   left_t     [    MAX_ORDER-1:0]                 room_left;
   logic                                          spare_full;
-  logic                                          spare_full_before;
-  logic                                          acc_free;
-  logic                                          repeat_room;
 
   // Holds and turns
   logic      [  NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
@@ -381,34 +378,14 @@ module tkv_frontend
 
   // Room left after the request in acceptance
   always_comb begin
-    spare_full        = 1'b1;
-    spare_full_before = 1'b1;
+    spare_full = 1'b1;
     for (int j = 0; j < MAX_ORDER; j++) begin
       room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
       if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
         spare_full = 1'b0;
       end
-      if (!stocked_r[j] && (spare_r[j] < spare_t'(TKV_BATCH_MAX))) begin
-        spare_full_before = 1'b0;
-      end
     end
   end
-
-  // Room for a repeat
-  //
-  // A FREE in acceptance takes a queued block only where its buddy is free
-  // and queued, so we leave its claim out of the repeat test. The request
-  // taken on the repeat then waits inside for at most one more block of
-  // refill at each order that the FREE probes, within its latency bound, and
-  // the claim still holds every later request.
-  always_comb begin
-    acc_free = 1'b0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      acc_free |= acc_select[s] && dec_r[s].free;
-    end
-  end
-
-  assign repeat_room = acc_free ? spare_full_before : spare_full;
 
   // Claims
   //
@@ -483,9 +460,9 @@ module tkv_frontend
   //
   // The orders collect for as long as the same request owns the turn. A new
   // owner starts from its own wait, and the bits fall a cycle after it leaves.
-  // Nothing is kept while acceptance is stopped, because the rebuild keeps
-  // every map busy and would hold FREEs after it for orders that the owner no
-  // longer waits for.
+  // The bits are frozen while acceptance is stopped. The rebuild keeps every
+  // map busy and would add orders that the owner never waited for, and
+  // clearing them would let an order of the owner's wait come back.
   always_comb begin
     logic keep;
     o_short        = '0;
@@ -504,8 +481,8 @@ module tkv_frontend
       wait_table_nxt = wait_table_nxt || wait_table_r;
     end
     if (!i_accept_en) begin
-      wait_nxt       = '0;
-      wait_table_nxt = 1'b0;
+      wait_nxt       = wait_r;
+      wait_table_nxt = wait_table_r;
     end
   end
 
@@ -606,7 +583,7 @@ module tkv_frontend
       // stops a repeat for a stream that dropped its valid in reset, while
       // this unit still runs, from raising a second ready.
       repeat_grant[s] = ready_r[s] && i_req_valid[s] && i_accept_en && !repeat_r && alone[s] &&
-          repeat_room && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+          spare_full && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
     end
   end
 

@@ -405,22 +405,24 @@ for each figure is named beside it above.
   such an allocation has its latency. `test_free_behind_refill_wait` checks
   that case against the free bound on the small and chain builds, but its
   allocations waited at most 8 cycles, so it does not reach the 12 to 13
-  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. A lone
-  stream's repeat after a FREE leaves that FREE's claim out, so that the
-  repeat that the interface gives a lone stream is granted when the queue is
-  full. When the FREE's buddy is free and queued, the request taken on the
-  repeat then waits inside for one block of refill: in the merging variants
-  of `test_free_behind_refill_wait` a BATCH of 16 on the repeat took 14
-  cycles and a FREE right behind it 14 of its bound of 16 on the small and
-  chain builds. Only one layout of that case is tested, with three blocks
-  in the bitmap next to the queue.
+  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. In one
+  of the six variants of that test with F0 below the queue, with the queue
+  full and three more blocks in the bitmap, the allocation is not accepted
+  on the repeat grant that the interface's rule for a lone stream gives it,
+  because the front end counts the claim of the FREE in acceptance. The test
+  lists this as a known miss. Leaving that claim out gave the repeat, but a
+  merging FREE then delayed a batch taken on the repeat by 7 to 11 cycles
+  (15 cycles at 2^16 pages and 16 at 2^20 against 7 to 8 otherwise, in the
+  merging variants of `test_free_behind_refill_wait` on `sweep_p16_o4_s1`
+  and `sweep_p20_o7_s1`), past the 4 cycles that a free may delay an
+  allocation, so the change was taken back.
 - A grant dropped by a CTRL.REINIT write now takes the arbiter's pointer
   back as well as the turn pointer, and the turn owner's wait bits are
-  cleared while acceptance is stopped. `test_reinit_turn_among_free_flood`
+  frozen while acceptance is stopped. `test_reinit_turn_among_free_flood`
   checks the hold of an allocation whose grant the write dropped among FREEs
   of every other stream (2 of 10 cycles on chain, 8 before the fix), and
   `test_reinit_turn_fairness` checks fairness and `H` across REINIT writes
-  on the small, chain and mid builds. No test looks at the cleared wait bits
+  on the small, chain and mid builds. No test looks at the frozen wait bits
   on their own.
 - The idle wait `W` of a REINIT cannot be seen at the ports, so the
   testbench bounds it from the responses. The check is exact on an engine
