@@ -51,7 +51,9 @@ bound that the runs of the chain, mid and default builds saw.
 ``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
 operation, order and status at the port, batch counts 1 to 16, a batch
 refused after a partial find, each corner case of the requirements, one
-point for each row of ``design_review.rst``, contention of 1 to NUM_STREAMS
+point for each row of the first three reviews of ``design_review.rst``,
+the start of the issue unit's walker bubble (read through a probe of
+``bubble_r``, which no test reaches), contention of 1 to NUM_STREAMS
 requests in flight from the interval-overlap statistic of *Development of
 Scenario-Based Fault Injection Platform and Its Application Study*,
 Section 3, a response held back on each stream, and a reset or REINIT with a

@@ -380,7 +380,11 @@ for each figure is named beside it above.
   T12, which have no simulation situation, the races T1, T4, T5 and T6,
   which only the unit tests can place, and resets at 18 cycles or more after
   an acceptance, because no request in `make test` is answered later than
-  19 cycles after it.
+  19 cycles after it, and the start of the walker bubble (see below).
+- The rows of `doc/design_review.rst` have cover points for the first three
+  reviews only (R, S and T). Rows U1 to U5, V1 to V4 and W1 to W9 are
+  covered by the tests named in their rows, with no cover point that shows
+  their situation was reached.
 - One of the thirty mutants, d02, is waived rather than killed. It changes
   a reset value that is never read, a reason from reading the RTL, not from
   a proof.
