@@ -331,7 +331,7 @@ for each figure is named beside it above.
   cycles. The port decides every grant from the payload registered a cycle
   earlier, so a lone stream is accepted at most every other cycle unless a
   repeat grant is given, and every cycle in which it is held for queue
-  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, the one-stream corners of the sweep 2.026 in `test_random_mixed` and 2.421 in `test_lone_stream_back_to_back` at 2^12 pages and MAX_ORDER 4, and 2.068 in `test_random_mixed` at 2^20 pages and MAX_ORDER 4.
+  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, and the one-stream corners of the sweep 2.008 to 2.034 in `test_random_mixed` (1.660 at MAX_ORDER 10 and 2^12 pages, which meets it) and 2.874 to 2.884 in `test_lone_stream_back_to_back`, whose alternating ALLOC and FREE on one stream hold each request for the previous one's busy map.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
   commit's RTL exist for the initializer, the issue unit, the coalescing
@@ -348,15 +348,21 @@ for each figure is named beside it above.
   - The order table (32,539 cells with 6 macros, +3.2 and +10.9) was
     stopped in the detailed router of its first attempt to free memory.
 - The full parameter sweep has not been run to its end on the final RTL.
-  Its last run of all 27 corners was on the RTL before the timing rework.
-  On the reworked RTL these passed, with only the one-stream throughput
-  misses above: the 2^12-page corners with MAX_ORDER 4 and 1 or 5 streams
-  (10 tests each, this commit's RTL), the 2^20-page corners with MAX_ORDER 4
-  and 1 or 5 streams (`test_random_mixed`, RTL before the turn fix), and in
-  an earlier run before the turn fix all nine 2^12-page corners. The other corners did not finish in
-  the time of the run. The sweep builds use no reserved range and only the
-  default TAG_W, RSP_SLOTS and NUM_RSV, never run out of space at 2^16 and
-  2^20 pages, and at 2^20 pages with MAX_ORDER 4 and 7 never drain the pool.
+  The 18 corners at 2^12 and 2^16 pages (`make -C dv -k -j2
+  test-sweep_p12_... test-sweep_p16_...`, then `dv/tb/tkv_results.py` on
+  those builds) passed every test on the RTL of 8fc53fa, whose front end
+  left the claim of a FREE out of the repeat test and cleared the owner's
+  wait bits in a rebuild, and whose top had its copies written out. Their
+  only misses are the one-stream throughput misses above, and their worst
+  figures are 16 of 20 cycles for an allocation, 14 of 20 for a batch behind
+  a batch, 3 of 4 for the delay of an allocation by a free and 16 of 16 for
+  a free (`test_lone_stream_back_to_back` at MAX_ORDER 4, at its bound). The
+  nine 2^20-page corners have not run on the reworked RTL: at MAX_ORDER 4
+  every reset builds 131,072 blocks, and two of them ran for 85 minutes on a
+  loaded machine without finishing before they were stopped for the RTL
+  changes. The sweep builds use no reserved range and only the default
+  TAG_W, RSP_SLOTS and NUM_RSV, never run out of space at 2^16 and 2^20
+  pages, and at 2^20 pages with MAX_ORDER 4 and 7 never drain the pool.
 - The top-level ownership proofs are bounded and small (`make
   formal-top_own`, `make formal-top_own_traffic`). `top_own` covers
   initialization and one request. `top_own_traffic` covers, from INIT_DONE,
