@@ -331,7 +331,7 @@ for each figure is named beside it above.
   cycles. The port decides every grant from the payload registered a cycle
   earlier, so a lone stream is accepted at most every other cycle unless a
   repeat grant is given, and every cycle in which it is held for queue
-  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, and the one-stream corners of the sweep 2.008 to 2.034 in `test_random_mixed` (1.660 at MAX_ORDER 10 and 2^12 pages, which meets it) and 2.874 to 2.884 in `test_lone_stream_back_to_back` (its phase that alternates ALLOC and FREE, whose allocations alone take 2.00), the same on the RTL of a4a668d.
+  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, and the one-stream corners of the sweep 2.008 to 2.034 in `test_random_mixed` (1.660 at MAX_ORDER 10 and 2^12 pages, which meets it) and 2.874 to 2.884 in `test_lone_stream_back_to_back` (its phase that alternates ALLOC and FREE, whose allocations alone take 2.00). The corner at 2^12 pages and MAX_ORDER 4 gave the same 2.884 on the RTL of a4a668d.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
   commit's RTL exist for the initializer, the issue unit, the coalescing
