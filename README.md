@@ -262,23 +262,22 @@ Figures of the units that have finished (`make pnr-table`):
 | Unit | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tkv_init` (`make pnr-tkv_init`) | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
-| `tkv_free_map_9` (`make pnr-tkv_free_map_9`), RTL before the rework | 5,823 | +149.6 | +63.2 | +730.4 | +32.6 | 0 | 0 |
+| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
 | `tkv_issue` (`make pnr-tkv_issue`) | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros) | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
 | `tkv_regs` (`make pnr-tkv_regs`) | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
 | `tkv_split_engine` (`make pnr-tkv_split_engine`) | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
 
-Slack is in ps, and every TNS not given is zero. Every row but the top-order
-free map is on this commit's RTL of its unit. The order-0 free map misses
+Slack is in ps, and every TNS not given is zero. Every row is on this
+commit's RTL of its unit. The order-0 free map misses
 setup at WC by 41.2 ps on one path, from `i_clear` (a port, with a quarter
 of the period of input delay) into its busy-soon flag. In `tkv_top` that
 input comes from a register copy of the initializer's clear, so the path
 there has the whole period. The split engine's run took 2.9 hours on two
 cores and the order-0 free map's 2.5 hours, most of it in the detailed
-router, on a machine shared with other runs. The top-order free map ran on
-its RTL before the rework for placed timing. The front end and the order
-table have no finished layout (see the known issues).
+router, on a machine shared with other runs. The front end and the order table have no
+finished layout (see the known issues).
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -334,12 +333,11 @@ for each figure is named beside it above.
   entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, and the one-stream corners of the sweep 2.008 to 2.034 in `test_random_mixed` (1.660 at MAX_ORDER 10 and 2^12 pages, which meets it) and 2.874 to 2.884 in `test_lone_stream_back_to_back` (its phase that alternates ALLOC and FREE, whose allocations alone take 2.00). The corner at 2^12 pages and MAX_ORDER 4 gave the same 2.884 on the RTL of a4a668d.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
-  commit's RTL exist for the initializer, the issue unit, the coalescing
-  engine, the split engine and the register block. The order-0 free map's
+  commit's RTL exist for the initializer, the issue unit, the top-order free
+  map, the coalescing engine, the split engine and the register block. The order-0 free map's
   first layout on this RTL misses setup at WC by 41.2 ps (TNS -57.4 ps), from
   its `i_clear` input into `o_busy_soon`. Its layout before the rework was
-  clean (+101.0 ps), and a second attempt on this RTL has not run. The
-  top-order free map's layout is on its RTL before the rework. The other
+  clean (+101.0 ps), and a second attempt on this RTL has not run. The other
   units, with the figures of their global route at WC (cells, setup and hold
   WNS in ps, from the flow's metrics):
   - The front end (38,568 cells, +1.5 and +27.6, on its RTL before the
