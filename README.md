@@ -297,11 +297,11 @@ The netlist is the synthesized one, not a routed one.
 ## Release
 
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed,
-because six of the nine layout units have no finished layout on this RTL,
-most corners of the parameter sweep have not run on the final RTL, and the
-placed design misses 533 MHz by 2.7 ps at 2^14 pages and has not been placed
-at full size
-(see the known issues). No data corruption or hang is known. What was run
+because the front end and the order table have no finished layout, the
+order-0 free map's layout misses setup by 41.2 ps, the nine 2^20-page
+corners of the parameter sweep have not run on the final RTL, and the placed
+design misses 533 MHz by 2.7 ps at 2^14 pages and has not been placed at
+full size (see the known issues). No data corruption or hang is known. What was run
 for each figure is named beside it above.
 
 ## Known issues
@@ -334,8 +334,8 @@ for each figure is named beside it above.
   These are listed misses. Builds with two or more streams meet the bound.
 - Place and route is not complete. Finished, clean layouts on this
   commit's RTL exist for the initializer, the issue unit, the top-order free
-  map, the coalescing engine, the split engine and the register block. The order-0 free map's
-  first layout on this RTL misses setup at WC by 41.2 ps (TNS -57.4 ps), from
+  map, the coalescing engine, the split engine and the register block. The order-0 free
+  map's first layout on this RTL misses setup at WC by 41.2 ps (TNS -57.4 ps), from
   its `i_clear` input into `o_busy_soon`. Its layout before the rework was
   clean (+101.0 ps), and a second attempt on this RTL has not run. The other
   units, with the figures of their global route at WC (cells, setup and hold
