@@ -614,10 +614,11 @@ Findings of the tests
      - None yet.
      - Not applicable
    * - W9
-     - The unit test of the storage and arbiter leaves ``o_empty_nxt`` of
-       ``tkv_fifo`` unconnected, and a comment of the FIFO claims where the
+     - The unit test of the storage and arbiter left ``o_empty_nxt`` of
+       ``tkv_fifo`` unconnected, which stopped its build, and a comment of the FIFO claims where the
        push enters the gates, which the RTL does not control.
      - Low
-     - None yet. The FIFO's own assertions and the front end's idle
-       assertion check ``o_empty_nxt`` in every top-level run.
-     - Every top-level test
+     - The unit bench connects ``o_empty_nxt`` and its FIFO test checks it
+       against the model in every cycle. The comment stays.
+     - ``fifo_random`` in ``dv/unit/bank_ram``, and the FIFO's assertions in
+       every top-level test

@@ -60,11 +60,15 @@ async def test_refill_behind_early_frees(dut):
         dut._log.warning("test_refill_behind_early_frees not run: frees on other streams need two streams or more")
         await env.finish()
         return
+    half = build.num_pages // 2
+    if any(env.model.is_reserved(page) for page in range(half, build.num_pages)):
+        dut._log.warning("test_refill_behind_early_frees not run: the upper half of the pool, where its frees lie, holds reserved pages")
+        await env.finish()
+        return
     watch = StarveWatch(dut)
 
     # Order-0 blocks to free in the upper half, one free page per leaf word below it
     await drain_pool(env)
-    half = build.num_pages // 2
     await make_region(env, half, half, 0)
     scattered = await leaf_word_pool(env, half)
     if len(scattered) < 2 * BATCH_MAX:

@@ -27,6 +27,7 @@ module tb_storage #(
     output logic fifo_next_valid,
     output logic [7:0] fifo_next,
     output logic fifo_empty,
+    output logic fifo_empty_nxt,
     output logic [1:0] fifo_count,
 
     // Arbiter: N 5
@@ -90,6 +91,7 @@ module tb_storage #(
       .o_next_valid(fifo_next_valid),
       .o_next_data (fifo_next),
       .o_empty(fifo_empty),
+      .o_empty_nxt(fifo_empty_nxt),
       .o_count(fifo_count)
   );
 

@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 WORD_W = 64
 WORD_MASK = (1 << WORD_W) - 1
@@ -338,6 +338,10 @@ async def fifo_random(dut):
             model.popleft()
         if push:
             model.append(data)
+
+        # Next-cycle empty flag, from this cycle's push and pop
+        await ReadOnly()
+        assert bool(dut.fifo_empty_nxt.value) == (len(model) == 0), f"cycle {cycle}: empty next"
     assert both > 50
 
 
