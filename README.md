@@ -346,9 +346,9 @@ for each figure is named beside it above.
   - The order table (32,539 cells with 6 macros, +3.2 and +10.9) was
     stopped in the detailed router of its first attempt to free memory.
 - The full parameter sweep has not been run to its end on the final RTL.
-  The 18 corners at 2^12 and 2^16 pages (`make -C dv -k -j2
-  test-sweep_p12_... test-sweep_p16_...`, then `dv/tb/tkv_results.py` on
-  those builds) passed every test on the RTL of 8fc53fa, whose front end
+  The nine corners at 2^12 pages passed every test on this commit's RTL
+  (`make -C dv -k test-sweep_p12_...`, then `dv/tb/tkv_results.py` on those
+  builds), and the nine at 2^16 pages on the RTL of 8fc53fa, whose front end
   left the claim of a FREE out of the repeat test and cleared the owner's
   wait bits in a rebuild, and whose top had its copies written out. Their
   only misses are the one-stream throughput misses above, and their worst
@@ -393,7 +393,10 @@ for each figure is named beside it above.
   a reset value that is never read, a reason from reading the RTL, not from
   a proof.
 - No top-level test fails with the walker bubble removed, and no test starts
-  it. The bubble starts on the fifth early read, within one hold, of a FREE
+  it. Its two tests run on the chain build only. On mid,
+  `test_refill_behind_early_frees` finds reserved pages in the half of the
+  pool that its frees use and `test_refill_wait_grows` has no layout for
+  the build, and both log that they did not run. The bubble starts on the fifth early read, within one hold, of a FREE
   that probes an order at which the allocation holding the turn waits. The
   front end stops granting such FREEs in the cycle after the order joins the
   wait, so each order that joins lets through only the FREE granted in that
