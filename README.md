@@ -92,7 +92,9 @@ a virtual environment and then runs it. The default, small, mid and chain
 builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
-once.
+once. `.ci/run` took 23 minutes (1,387 s) on commit 6647837, on a clean clone
+with an empty HOME, on this 8-core machine with no other run at its start
+and a sweep of three builds for part of it.
 
 | Target | What it runs |
 | --- | --- |
@@ -134,7 +136,7 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 ## Measured results
 
 The simulation figures come from one run of `make test` inside `.ci/run`
-on commit 8e8c0a5, whose RTL is this commit's, printed by
+on commit 6647837, whose RTL is this commit's, printed by
 `make -C dv targets`. Each is the worst value over every
 test of the build that measures it. Latency is counted from the accepting
 clock edge to the first cycle with the response valid. The bounds are those
@@ -142,15 +144,17 @@ of the requirements.
 
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
-| Allocation latency (cycles) | 20 | 15 | 13 | 11 | 13 | 13 |
+| Allocation latency (cycles) | 20 | 15 | 15 | 11 | 13 | 15 |
 | Batch latency (cycles) | 20 | 11 | 18 | 15 | 15 | 15 |
 | Batch right behind a batch (cycles) | 20 | 16 | 13 | 13 | 15 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 16 of 16 | 16 of 16 | 14 of 22 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 16 of 16 | 16 of 16 | 16 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
 | Cycles per accepted request, worst test | 2 | 1.438 | 1.624 | 2.247 (listed) | 1.930 | not judged |
 | Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
 | Allocations of other streams accepted while one waits | NUM_STREAMS-1 | 7 | 3 | 0 | 7 | 2 |
 | Hold of the allocation turn at the port, worst test (cycles) | H of `interface.rst` | 36 of 234 | 32 of 229 | 26 of 209 | 34 of 216 | 27 of 216 |
+| Hold of the turn, one free block in each of 32 level-1 words, `test_batch_scattered` (cycles) | H | 43 of 249 | not run | not run | not run | not run |
+| Valid to response of a request that holds the turn from its first valid cycle, worst test (cycles) | H + 20 | 41 of 254 | 33 of 249 | 31 of 229 | 39 of 236 | 30 of 236 |
 
 The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
 judged on the default slots only. The xinit, narrow and nopool builds meet
@@ -475,13 +479,6 @@ for each figure is named beside it above.
   longer.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
-- `.ci/run` took 57 minutes on commit 8e8c0a5 on a machine that was running
-  a layout, a placement and other test runs at the same time, against the
-  aim of about half an hour on a quiet machine. Its slowest target is `make mutants`. It has not been
-  timed on a quiet machine since the rework for placed timing. That run
-  failed only the cover-point check, on a reset 14 cycles after an
-  acceptance that no test made any more, which `test_reset_at_long_ages`
-  now makes.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
   through the bits of one vector in `tkv_split_plan`. It costs simulation
   speed only, and Yosys finds no combinational loop in `make elab`.
