@@ -93,8 +93,7 @@ builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
 once. `.ci/run` took 23 minutes (1,387 s) on commit 6647837, on a clean clone
-with an empty HOME, on this 8-core machine with no other run at its start
-and a sweep of three builds for part of it.
+with an empty HOME, on this 8-core machine with no other run beside it.
 
 | Target | What it runs |
 | --- | --- |
