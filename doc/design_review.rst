@@ -619,6 +619,7 @@ Findings of the tests
        push enters the gates, which the RTL does not control.
      - Low
      - The unit bench connects ``o_empty_nxt`` and its FIFO test checks it
-       against the model in every cycle. The comment stays.
+       against the model in every cycle. The comment now says only that the
+       push is kept outermost in the expression.
      - ``fifo_random`` in ``dv/unit/bank_ram``, and the FIFO's assertions in
        every top-level test

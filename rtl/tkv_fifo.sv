@@ -66,9 +66,9 @@ module tkv_fifo #(
   assign o_empty      = (count_r == '0);
   assign o_count      = count_r;
 
-  // Empty after this cycle's push and pop. The push enters at the last gate,
-  // because the front end derives it late in the cycle from the decode of
-  // the accepted payload.
+  // Empty after this cycle's push and pop. The push is kept outermost in the
+  // expression, because the front end derives it late in the cycle from the
+  // decode of the accepted payload.
   assign o_empty_nxt  = !i_push && ((count_r == '0) || ((count_r == COUNT_W'(1)) && i_pop));
 
 `ifndef SYNTHESIS
