@@ -35,6 +35,7 @@ chformal -lower
 sim -clock i_clk -resetn i_rst_n -n 66 -w -assert -q
 
 [files]
+tkv_top_own_rules.svh
 ../../rtl/models/fakeregfile_64x64.sv
 ../../rtl/models/fakeregfile_128x64.sv
 ../../rtl/tkv_pkg.sv

@@ -43,6 +43,7 @@ chformal -lower
 sim -clock i_clk -resetn i_rst_n -n 95 -w -assert -q
 
 [files]
+tkv_top_own_rules.svh
 tkv_fv_fakeregfile_64x64.sv
 ../../rtl/tkv_pkg.sv
 ../../rtl/tkv_ram.sv
