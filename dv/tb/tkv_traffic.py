@@ -236,7 +236,25 @@ async def every_leaf_word_pool(env: Env, limit: int) -> list[int]:
     return pages
 
 
-class LeafWordBatches:
+class StreamSource:
+    """A request source on every stream that hears every response. A
+    subclass sets env and gives source and on_response."""
+
+    env: Env
+
+    def start(self) -> None:
+        self.env.listeners.append(self.on_response)
+        for driver in self.env.drivers:
+            driver.source = self.source
+
+    def stop(self) -> None:
+        for driver in self.env.drivers:
+            driver.source = None
+        if self.on_response in self.env.listeners:
+            self.env.listeners.remove(self.on_response)
+
+
+class LeafWordBatches(StreamSource):
     """Batches of 8 on every stream and of 16 on the last one, each stream
     freeing the blocks it got back before it asks again."""
 
@@ -259,14 +277,3 @@ class LeafWordBatches:
             return None
         self.issued[stream] += 1
         return Request(Op.BATCH, order=0, count=BATCH_MAX if stream == self.wide else 8, gap=0)
-
-    def start(self) -> None:
-        self.env.listeners.append(self.on_response)
-        for driver in self.env.drivers:
-            driver.source = self.source
-
-    def stop(self) -> None:
-        for driver in self.env.drivers:
-            driver.source = None
-        if self.on_response in self.env.listeners:
-            self.env.listeners.remove(self.on_response)

@@ -9,7 +9,7 @@ from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_helpers import lane, make_live, make_region, usable_region
 from tkv_model import Op, Status
 from tkv_targets import ALLOC_BOUND, DELAY_BOUND, fairness_bound, leaf_word_refill, turn_hold_bound
-from tkv_traffic import LeafWordBatches, drain_pool, leaf_word_pool
+from tkv_traffic import LeafWordBatches, StreamSource, drain_pool, leaf_word_pool
 
 
 def pair(env: Env, first: Request, second: Request, offset: int) -> tuple[Ticket, Ticket]:
@@ -193,7 +193,7 @@ async def test_full_pool_free_then_alloc(dut):
     await env.finish()
 
 
-class SmallAllocsBesideBatch:
+class SmallAllocsBesideBatch(StreamSource):
     """Single order-0 ALLOCs back to back on every stream but the last, each
     block freed by its stream once it comes back, beside batches of 16 on the
     last stream, which frees its blocks before it asks again. The small
@@ -233,17 +233,6 @@ class SmallAllocsBesideBatch:
             return Request(Op.ALLOC, order=0, gap=0)
         self.env.drivers[stream].source = None
         return None
-
-    def start(self) -> None:
-        self.env.listeners.append(self.on_response)
-        for driver in self.env.drivers:
-            driver.source = self.source
-
-    def stop(self) -> None:
-        for driver in self.env.drivers:
-            driver.source = None
-        if self.on_response in self.env.listeners:
-            self.env.listeners.remove(self.on_response)
 
 
 async def return_owed(env: Env, owed: list[list[int]]) -> None:

@@ -12,6 +12,7 @@ from tkv_apb import RegisterPort
 from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, TestbenchError, Ticket, tkv_test
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import idle_drain_bound, slow_refill, turn_hold_bound
+from tkv_traffic import StreamSource
 
 ADDR_CTRL = 0x00C
 CTRL_REINIT = 1 << 0
@@ -136,7 +137,7 @@ async def quiet_engine(env: Env) -> None:
     await env.cycles(idle_drain_bound(env.build.num_pages))
 
 
-class OwnBlocks:
+class OwnBlocks(StreamSource):
     """Allocations on every stream, each stream freeing blocks that it got
     since the last REINIT."""
 
@@ -167,17 +168,6 @@ class OwnBlocks:
         if rng.random() < 0.3:
             return Request(Op.BATCH, order=order, count=rng.randint(2, 6), gap=0)
         return Request(Op.ALLOC, order=order, gap=0)
-
-    def start(self) -> None:
-        self.env.listeners.append(self.on_response)
-        for driver in self.env.drivers:
-            driver.source = self.source
-
-    def stop(self) -> None:
-        for driver in self.env.drivers:
-            driver.source = None
-        if self.on_response in self.env.listeners:
-            self.env.listeners.remove(self.on_response)
 
 
 @tkv_test()
