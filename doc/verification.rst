@@ -8,9 +8,10 @@ invariants (no two live allocations overlap, free plus live capacity is the
 pool, and a pool freed whole returns to its initial maximal blocks) are
 checked after every request. The bounds of the requirements are checked by
 every test that can measure them, and a miss fails the test unless it is
-listed with its reason in ``dv/tb/tkv_targets.py``. This page describes what
-each make target checks and what it leaves out. The figures themselves are
-in the README.
+listed with its reason in the known-miss table of ``dv/tb/tkv_targets.py``.
+A test module can add rows of its own to that table with
+``add_known_misses``, as ``dv/tests/test_tkv_rework.py`` does for
+``test_free_behind_refill_wait``. The measured figures are in the README.
 
 Top-level and unit tests
 ------------------------
@@ -19,7 +20,8 @@ Top-level and unit tests
 tests and the cocotb tests under ``dv/tests`` on the eight builds of
 ``dv/tb/tkv_config.py``, with every RTL assertion on. The builds cover the
 corners of the parameter ranges that CI can afford: the full size with eight
-streams, one stream with the default and with a single slot, the shortest
+streams, the layout size of 2^14 pages with four streams and overlapping
+ranges, one stream with the default and with a single slot, the shortest
 maps with eight streams, sixteen-bit tags with eight reserved ranges at the
 edges, a pool that is reserved whole, and a build compiled and run from a
 random initial state. ``make -C dv targets`` prints every figure with its
@@ -46,7 +48,8 @@ sides, from the STATUS reads of the test and a poll of its own. The idle wait
 ``dv/tb/tkv_env.py``). It is exact when the engine was idle before the
 write. Under traffic the upper bound adds 16 + 2 * 16 + S + 5 + 144 cycles of
 drain to the last response, far more than the 1 to 11 cycles above the lower
-bound that the runs of the chain, mid and default builds saw.
+bound that the runs of the chain, mid and default builds saw
+(``make -C dv test-chain``, ``test-mid`` and ``test-default``).
 
 ``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
 operation, order and status at the port, batch counts 1 to 16, a batch
@@ -92,7 +95,8 @@ Formal proofs
 with one solver process. Every harness drives its unit through the ports
 under the rules that the neighbours keep and checks it against a small model
 written from the documents. Each property is also an assertion at the end of
-the RTL module, so it runs in every Verilator test. A proof that reaches its
+the RTL module, so it runs in every Verilator test, except for the harness
+checks named below that no RTL assertion carries. A proof that reaches its
 wall-clock limit fails. The limit is 600 s, and 1,200 s for the two ownership
 proofs and the free queue's, which took 193 to 307 s alone and ran past
 600 s in a run of ``make -k -j8 ci`` on a machine busy with other work.
@@ -157,14 +161,24 @@ and single writes by ``a_response_in_order``, ``a_response_after_accept`` and
 and ``a_fair_since_stall`` in ``tkv_frontend``, and progress by
 ``a_alloc_progress``, ``a_alloc_wait_bound``, ``a_free_progress`` and
 ``a_free_wait_bound`` in ``tkv_issue``. The proofs check more than those
-assertions in two places. The harness compares every decode status and every
-issue queue entry with its own decode, which simulation leaves to the
-reference model, and it requires every claim count to equal the claims of the
-requests that hold it, where the RTL assertions only check that no count
-wraps and that the counts are empty once nothing holds a claim.
+assertions in three places. The front-end harness compares every decode
+status and every issue queue entry with its own decode, which simulation
+leaves to the reference model, and it requires every claim count to equal the
+claims of the requests that hold it, where the RTL assertions only check that
+no count wraps and that the counts are empty once nothing holds a claim. The
+``top_own`` harness checks that the pool is exactly the initial maximal
+blocks when INIT_DONE rises and that no block is ever inserted or marked
+over a reserved page, which simulation leaves to the reference model and the
+free-count reads.
+
+Note that the issue harness takes the conditions that the slot waits for
+(``engine_open``, ``queue_short``, ``alloc_busy`` and ``slot_busy``) from the
+unit itself, as ``a_alloc_progress`` and ``a_free_progress`` do. Its bounds
+therefore hold from the unit's own view of what it waits for, and a wait
+condition that is wrong in the RTL would not fail the proof.
 
 The front-end harness runs at 4,096 pages, MAX_ORDER 4, two streams with two
-slots each and 2-bit tags. It plays the issue slot and both engines: the head
+slots each and 2-bit tags. It plays the issue slot and both engines. The head
 is popped and fired at any time the issue unit could, and every fired request
 is answered once, at any later cycle, by the engine of its kind, with any
 status and count and no pages, whose contents the ``rsp_slots`` proof covers.
@@ -222,9 +236,11 @@ issue           Either bound in the harness one lower               fails
 Where a planted change only broke the induction step, the same copy was run
 as a bounded proof to get a trace from reset, marked bmc above.
 
-The times below come from one run of ``make formal`` on a machine shared with
-layout runs, so a quiet machine is faster. All eight proofs took 6 min 5 s
-in that run.
+The times below were recorded with the commit that added these four proofs
+(068c446), from one run of ``make formal`` on a machine shared with layout
+runs, when the target held eight proofs. All eight took 6 min 5 s in that
+run. The RTL and the harnesses have changed since, and the times have not
+been taken again.
 
 ==============  ==========
 Proof           Time
@@ -311,10 +327,12 @@ shifted them, and the five rows whose lines that rework rewrote were drawn
 again with ``shuf`` on the reworked RTL. The
 runner copies ``rtl/`` and ``dv/`` for every fault,
 applies it to the copy, checks that the copy still elaborates, and runs the
-named test there. A fault counts as killed only when the test reports a
-failure, and the testbench's cycle watchdog is such a failure. A build error,
-a crash without a test summary or a wall-clock time-out is no kill and fails
-the target, as does a test that fails on the unmodified copy, a line that no
+named test there. A fault counts as killed only when the cocotb summary
+shows a failed test, or when the log shows a failed test or an RTL assertion
+that stopped the simulation before the summary was printed. The testbench's
+cycle watchdog is such a failure. A build error, a crash that shows neither,
+or a run past the wall-clock limit of 1,500 s is no kill and fails the
+target, as does a test that fails on the unmodified copy, a line that no
 longer holds its old text, or more than two waived faults.
 
 Parameter sweep
@@ -325,9 +343,11 @@ MAX_ORDER 4, 7 and 10 and 1, 5 and 8 streams, with the default RSP_SLOTS, and
 ``make -C dv sweep-targets`` prints their figures. A build whose pool starts
 with more than 8,192 top-order blocks runs only the tests that never drain
 the pool, and the 2^20-page builds with MAX_ORDER 4 run ``test_random_mixed``
-alone, because they take 262,312 cycles to initialize. The sweep runs outside
-CI. On two cores (``make -C dv -k -j2 sweep COMPILE_JOBS=1``) it takes about
-90 minutes.
+alone, because every reset builds 131,072 blocks and takes
+129 + 2 * 131,072 + 17 = 262,290 cycles. The sweep runs outside CI
+(``make -C dv -k -j2 sweep COMPILE_JOBS=1``). On two cores it took about 90
+minutes on the RTL of 9e32c03. On the current RTL the nine 2^20-page corners
+have not run to their end (see the known issues in the README).
 
 Synthesis and layout
 --------------------
