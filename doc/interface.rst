@@ -138,7 +138,7 @@ taken::
 ``L_old = max(20, 2*MAX_ORDER+8)`` is the longest latency bound of the
 requests accepted before it, which covers its own response slots and the
 claims of those requests. The sum runs over the orders ``e`` at which it
-waits, at most the orders from its own up, each counted once: ``W_e`` is
+waits, at most the orders from its own up, each counted once. ``W_e`` is
 ``R``, the refill time of 16 blocks at that order for the pool's layout
 (``architecture.rst``, refill walker), when it waits for a refill there,
 and 16 when it waits for the free map of that order to drain. With one free
@@ -193,7 +193,7 @@ Allocation policy
 ~~~~~~~~~~~~~~~~~
 
 An ALLOC of order ``k`` takes the lowest free block of the smallest order
-``j >= k`` that has a free block. If ``j > k``, the block is split: the
+``j >= k`` that has a free block. If ``j > k``, the block is split. The
 allocation keeps its lowest ``2^k`` pages, and the upper halves at orders
 ``j-1`` down to ``k`` become free blocks. For example, with only the order-3
 block at page 8 free, an ALLOC of order 0 returns page 8 and leaves free the
@@ -271,7 +271,7 @@ ignored. A reserved page is never handed out, and a FREE of it returns
 NOT_ALLOCATED.
 
 After reset the pool is the set of maximal free blocks around the reserved
-ranges. They are found by walking from page 0 upward: at each unreserved page
+ranges. They are found by walking from page 0 upward. At each unreserved page
 ``p`` the block is the largest order ``m`` below MAX_ORDER for which ``p`` is a
 multiple of ``2^m`` and all of ``p`` to ``p + 2^m - 1`` are unreserved and
 below NUM_PAGES. The walk then continues at ``p + 2^m``. With NUM_PAGES 2^12,
@@ -389,7 +389,7 @@ taken, which is its latency plus two cycles: 7 for an ALLOC in an idle engine
 a FREE. NUM_STREAMS streams with S slots each accept at most
 ``NUM_STREAMS * S`` requests per 10 cycles in the worst mix, so
 ``NUM_STREAMS * S >= 6`` keeps one request every 2 cycles with a margin. The
-port adds its own limit: one stream alone is accepted at most once every two
+port adds its own limit. One stream alone is accepted at most once every two
 cycles, or twice every three where repeats are given, and each of several
 streams at most once every three cycles. A build with fewer slots than the
 default is limited by latency instead.
