@@ -174,8 +174,9 @@ free-count reads.
 Note that the issue harness takes the conditions that the slot waits for
 (``engine_open``, ``queue_short``, ``alloc_busy`` and ``slot_busy``) from the
 unit itself, as ``a_alloc_progress`` and ``a_free_progress`` do. Its bounds
-therefore hold from the unit's own view of what it waits for, and a wait
-condition that is wrong in the RTL would not fail the proof.
+therefore hold from the unit's own view of what it waits for, and a slot
+that the RTL holds back without cause (a busy or short flag that stays high)
+would not fail the proof.
 
 The front-end harness runs at 4,096 pages, MAX_ORDER 4, two streams with two
 slots each and 2-bit tags. It plays the issue slot and both engines. The head
