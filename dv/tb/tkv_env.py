@@ -11,6 +11,7 @@ from dataclasses import dataclass, field
 from typing import Callable, Optional
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge
 
@@ -114,15 +115,22 @@ class TargetMiss(TestbenchError):
     pass
 
 
-def tkv_test(**options):
+def tkv_test(not_run=None, **options):
     """cocotb test that knows its own name, for the figures it writes. A
     failure of a test listed with the figure "responses" is reported and
-    does not fail the run."""
+    does not fail the run. not_run takes the build and gives the reason why
+    the test does not apply to it, or None. Such a test is reported as
+    skipped, with the reason in the log."""
 
     def wrap(function):
         @functools.wraps(function)
         async def run(dut):
             test = function.__name__
+            # pytest's skip is taken by cocotb also when a filter names the test
+            reason = not_run(current()) if not_run is not None else None
+            if reason is not None:
+                dut._log.warning("%s not run on %s: %s", test, current().name, reason)
+                pytest.skip(f"not run on {current().name}: {reason}")
             Env.test_name = test
             Env.current = None
             build = current().name

@@ -25,16 +25,20 @@ def read_build(path: str) -> list[list[str]]:
     return rows
 
 
-def read_tests(path: str) -> tuple[int, list[str]]:
-    """Number of tests in a cocotb results file and the names of those that failed."""
+def read_tests(path: str) -> tuple[int, list[str], list[str]]:
+    """Number of tests in a cocotb results file and the names of those that
+    failed and of those that were skipped."""
     cases = ElementTree.parse(path).getroot().iter("testcase")
     count = 0
     failed = []
+    skipped = []
     for case in cases:
         count += 1
         if case.find("failure") is not None or case.find("error") is not None:
             failed.append(case.get("name"))
-    return count, failed
+        elif case.find("skipped") is not None:
+            skipped.append(case.get("name"))
+    return count, failed, skipped
 
 
 def main(root: str, builds: list[str]) -> int:
@@ -46,11 +50,13 @@ def main(root: str, builds: list[str]) -> int:
         if not os.path.exists(results):
             problems.append(f"build {build} has no {results}, so its last run did not finish")
         else:
-            count, failed = read_tests(results)
-            if count == 0:
+            count, failed, skipped = read_tests(results)
+            if count == len(skipped):
                 problems.append(f"build {build} ran no test")
             for test in failed:
                 problems.append(f"{test} on {build} failed")
+            for test in skipped:
+                print(f"NOT RUN: {test} on {build} does not apply to the build (its reason is in the log)")
         path = os.path.join(root, f"sim_{build}", "targets.txt")
         if not os.path.exists(path):
             problems.append(f"build {build} has no {path}, so its figures were not measured")

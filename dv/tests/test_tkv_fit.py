@@ -2,6 +2,8 @@
 
 from __future__ import annotations
 
+from typing import Optional
+
 from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_helpers import make_region, usable_region
 from tkv_model import Op, Status
@@ -26,7 +28,14 @@ async def give_back(env: Env, tickets: list[Ticket]) -> None:
     await env.wait_idle()
 
 
-@tkv_test()
+def _spare_room_not_run(build) -> Optional[str]:
+    # The last batch is accepted with the FREE and the first batch outstanding
+    if build.rsp_slots < 3:
+        return f"the last batch needs a third response slot, and RSP_SLOTS is {build.rsp_slots}"
+    return None
+
+
+@tkv_test(not_run=_spare_room_not_run)
 async def test_lone_batch_in_spare_room(dut):
     """A FREE, a BATCH of c blocks at the top order taken on the repeat grant
     that follows it, and a BATCH of 16 - c right behind. The top order has
@@ -39,14 +48,6 @@ async def test_lone_batch_in_spare_room(dut):
     env = await Env.create(dut, seed=211, budget=200_000, name="lone batch in spare room")
     build = env.build
     top = build.max_order - 1
-    # The last batch is accepted with the FREE and the first batch outstanding
-    if build.rsp_slots < 3:
-        dut._log.warning(
-            "test_lone_batch_in_spare_room not run: the last batch needs a third response slot, and RSP_SLOTS is %d",
-            build.rsp_slots,
-        )
-        await env.finish()
-        return
 
     # Every order below the top is held whole in its queue, and the top queue is full
     model = env.model

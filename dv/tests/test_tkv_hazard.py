@@ -451,7 +451,7 @@ def late_frees(env: Env, tickets: list[Ticket]) -> list[str]:
     return found
 
 
-@tkv_test()
+@tkv_test(not_run=lambda build: "frees on other streams need two streams or more" if build.num_streams < 2 else None)
 async def test_refill_under_frees(dut):
     """Allocations at order 0 that need a refill from one free page per leaf
     word, while the other streams free order-0 blocks with live buddies in
@@ -459,10 +459,6 @@ async def test_refill_under_frees(dut):
     is held, no such free may be accepted until it is."""
     env = await Env.create(dut, seed=67, budget=600_000, name="refill under frees")
     build = env.build
-    if env.streams < 2:
-        dut._log.warning("test_refill_under_frees not run: frees on other streams need two streams or more")
-        await env.finish()
-        return
     await drain_pool(env)
 
     # Order-0 blocks to free, in the highest unreserved 1024 pages

@@ -46,7 +46,16 @@ class StarveWatch:
             previous = bubble
 
 
-@tkv_test()
+def _early_frees_not_run(build) -> Optional[str]:
+    half = build.num_pages // 2
+    if build.num_streams < 2:
+        return "frees on other streams need two streams or more"
+    if any(count and half < base + count and base < build.num_pages for base, count in build.reserved):
+        return "the upper half of the pool, where its frees lie, holds reserved pages"
+    return None
+
+
+@tkv_test(not_run=_early_frees_not_run)
 async def test_refill_behind_early_frees(dut):
     """Two batches of 16 at order 0 on stream 0, the second of which needs a
     refill from one free page per leaf word, while the other streams free
@@ -56,15 +65,7 @@ async def test_refill_behind_early_frees(dut):
     must stay within H, and every response must match the model."""
     env = await Env.create(dut, seed=91, budget=200_000, name="refill behind early frees")
     build = env.build
-    if env.streams < 2:
-        dut._log.warning("test_refill_behind_early_frees not run: frees on other streams need two streams or more")
-        await env.finish()
-        return
     half = build.num_pages // 2
-    if any(env.model.is_reserved(page) for page in range(half, build.num_pages)):
-        dut._log.warning("test_refill_behind_early_frees not run: the upper half of the pool, where its frees lie, holds reserved pages")
-        await env.finish()
-        return
     watch = StarveWatch(dut)
 
     # Order-0 blocks to free in the upper half, one free page per leaf word below it
@@ -130,7 +131,13 @@ async def test_refill_behind_early_frees(dut):
     await env.finish()
 
 
-@tkv_test()
+def _wait_grows_not_run(build) -> Optional[str]:
+    if build.num_streams < 4 or build.max_order != 4 or build.num_pages != 1 << 12:
+        return "the layout is drawn for 4,096 pages, MAX_ORDER 4 and four streams or more"
+    return None
+
+
+@tkv_test(not_run=_wait_grows_not_run)
 async def test_refill_wait_grows(dut):
     """A batch of 16 at order 0 held for a refill there, while frees of the
     buddies of queued order-1 blocks and then of queued order-2 blocks take
@@ -140,10 +147,6 @@ async def test_refill_wait_grows(dut):
     response must match the model."""
     env = await Env.create(dut, seed=97, budget=200_000, name="refill wait grows")
     build = env.build
-    if env.streams < 4 or build.max_order != 4 or build.num_pages != 1 << 12:
-        dut._log.warning("test_refill_wait_grows not run: the layout is drawn for 4,096 pages, MAX_ORDER 4 and four streams or more")
-        await env.finish()
-        return
     watch = StarveWatch(dut)
 
     # 32 free blocks at orders 1 and 2, each with a live buddy, and one free
