@@ -1,6 +1,6 @@
 """One row of layout figures a unit, from the flow's reports of make pnr-<unit>.
 A unit has met its targets with no DRC violation, no unrouted net and no
-negative slack."""
+negative slack, and the table fails when any unit has not."""
 
 import os
 import sys
@@ -52,7 +52,9 @@ def main():
     failed = False
     for unit in os.environ["PNR_UNITS"].split():
         try:
-            print(" | ".join([unit] + read_unit(flow_dir, unit)))
+            row = read_unit(flow_dir, unit)
+            print(" | ".join([unit] + row))
+            failed = failed or row[-1] == "no"
         except (OSError, ValueError) as error:
             print(f"{unit} | {error}")
             failed = True
