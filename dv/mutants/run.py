@@ -7,6 +7,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -121,19 +122,24 @@ def elaborates(dest: Path) -> bool:
 def run_test(test: str, dest: Path, log: Path, first_failure: bool = False) -> str:
     """Outcome of one test run: passed, failed or error."""
     command, env = test_command(test, dest, first_failure)
-    try:
-        done = subprocess.run(command, env=env, capture_output=True, text=True, timeout=RUN_TIMEOUT, check=False)
-        output = done.stdout + done.stderr
-    except subprocess.TimeoutExpired as expired:
-        log.write_text(f"wall-clock time-out after {RUN_TIMEOUT} s\n{expired.stdout or ''}", encoding="utf-8")
-        return "error"
+    # The run gets its own process group, so a time-out stops the simulator
+    # under make too
+    with subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=RUN_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            log.write_text(f"wall-clock time-out after {RUN_TIMEOUT} s\n{output}", encoding="utf-8")
+            return "error"
     log.write_text(output, encoding="utf-8")
     summaries = SUMMARY.findall(output)
     if not summaries or sum(int(total) for total, _, _ in summaries) == 0:
         return "failed" if FAILED_TEST.search(output) else "error"
     if sum(int(failed) for _, _, failed in summaries) > 0:
         return "failed"
-    return "passed" if done.returncode == 0 else "error"
+    return "passed" if process.returncode == 0 else "error"
 
 
 def baseline_tests(tests) -> list[str]:
