@@ -55,7 +55,7 @@ REVIEW_ROWS = {
     "T10": ("test_batch_refused_behind_higher_batch", "a BATCH refused in the cycle after a BATCH of a higher order that it would have fitted before"),
     "T11": ("test_random_mixed", "an allocation accepted while another stream presents one and holds back its own response"),
     "T12": ("bank RAM unit test", "a documentation fault"),
-    "T13": ("test_registers", "initialization within 128 cycles plus two per block, with the polling slack"),
+    "T13": ("test_registers", "initialization in exactly C + 2 * (B + J) + 17 cycles, within the polling slack"),
 }
 
 

@@ -136,8 +136,8 @@ ANY = "*"
 LONE_STREAM = "one stream is accepted at most every other cycle by the registered port hold"
 
 KNOWN_MISSES: list[KnownMiss] = [
-    KnownMiss("test_random_mixed", "small", "cycles per request", LONE_STREAM + " (2.023 cycles per request)"),
-    KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM + " (2.215 cycles per request)"),
+    KnownMiss("test_random_mixed", "small", "cycles per request", LONE_STREAM),
+    KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM),
 ]
 
 # The one-stream corners of make -C dv sweep miss for the same reason, with
