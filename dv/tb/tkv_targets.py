@@ -47,11 +47,22 @@ def leaf_word_refill(num_pages: int) -> int:
     return REFILL_BLOCKS + summary_levels(num_pages) + REFILL_START
 
 
-def slow_refill(num_pages: int) -> int:
-    """Cycles to refill 16 blocks at two cycles a block, the walker's pace
-    with one free block in every level-1 word (39 cycles at 2^20 pages),
-    rounded up by one."""
-    return 2 * REFILL_BLOCKS + summary_levels(num_pages) + REFILL_START
+# Over one free block in every level-1 word the walker takes two cycles a
+# block, 39 cycles at 2^20 pages in the interface. We read that as the
+# leaf-word refill plus one cycle for every block after the first, whose
+# level-1 word comes with the descent, and take it at every size. The
+# REINIT drain bound uses it as the slowest refill.
+LEVEL1_WORD_REFILL_STATED = {1 << 20: 39}
+
+
+def level1_word_refill(num_pages: int) -> int:
+    """Cycles to refill 16 blocks that sit one per level-1 word."""
+    return leaf_word_refill(num_pages) + REFILL_BLOCKS - 1
+
+
+for _pages, _cycles in LEVEL1_WORD_REFILL_STATED.items():
+    if level1_word_refill(_pages) != _cycles:
+        raise ValueError(f"the level-1 word refill gives {level1_word_refill(_pages)} cycles at {_pages} pages, the interface {_cycles}")
 
 
 # After the last response of a REINIT's older requests the engine can still
@@ -62,18 +73,7 @@ MAP_DRAIN = 16
 
 
 def idle_drain_bound(num_pages: int) -> int:
-    return MAP_DRAIN + slow_refill(num_pages) + MARK_DRAIN
-
-
-# With one free block in every level-1 word the walker takes two cycles a
-# block. The interface gives the refill time at 2^20 pages only.
-LEVEL1_WORD_REFILL = {1 << 20: 39}
-
-
-def level1_word_refill(num_pages: int) -> Optional[int]:
-    """Cycles to refill 16 blocks that sit one per level-1 word, or None
-    where the interface does not state it."""
-    return LEVEL1_WORD_REFILL.get(num_pages)
+    return MAP_DRAIN + level1_word_refill(num_pages) + MARK_DRAIN
 
 
 def turn_hold_bound(num_streams: int, max_order: int, refills: list[int], table: bool) -> int:

@@ -11,7 +11,7 @@ from cocotb.triggers import RisingEdge
 from tkv_apb import RegisterPort
 from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, TestbenchError, Ticket, tkv_test
 from tkv_model import BuddyModel, Op, Status
-from tkv_targets import idle_drain_bound, slow_refill, turn_hold_bound
+from tkv_targets import idle_drain_bound, level1_word_refill, turn_hold_bound
 from tkv_traffic import StreamSource
 
 ADDR_CTRL = 0x00C
@@ -222,7 +222,7 @@ async def test_reinit_turn_fairness(dut):
         env.fail(f"no REINIT write met requests in flight on two streams, at most {widest}")
 
     # H with a wait at every order, the slowest refill and the order table
-    bound = turn_hold_bound(env.streams, build.max_order, [slow_refill(build.num_pages)] * build.max_order, table=True)
+    bound = turn_hold_bound(env.streams, build.max_order, [level1_word_refill(build.num_pages)] * build.max_order, table=True)
     holds = turn_holds(env, rebuilds, since)
     for hold, ticket, start in holds:
         env.measure(
