@@ -4,6 +4,8 @@ from __future__ import annotations
 
 import random
 from collections import Counter
+from dataclasses import dataclass
+from dataclasses import dataclass
 from typing import Callable, Optional
 
 import cocotb
@@ -32,7 +34,17 @@ from tkv_env import (
 )
 from tkv_helpers import lane, make_live, make_region, timeline, usable_region
 from tkv_model import BuddyModel, Op, Status
-from tkv_targets import ANY, ALLOC_BOUND, add_known_misses, free_bound
+from tkv_targets import (
+    ANY,
+    ALLOC_BOUND,
+    DELAY_BOUND,
+    MAP_DRAIN,
+    add_known_misses,
+    free_bound,
+    leaf_word_refill,
+    level1_word_refill,
+    turn_hold_bound,
+)
 from tkv_traffic import RandomTraffic, drain_pool, leaf_word_pool, top_blocks
 
 ADDR_CTRL = 0x00C
@@ -1174,3 +1186,303 @@ async def test_free_behind_refill_wait(dut):
     await env.finish()
     if missed:
         env.fail(f"{len(missed)} of {len(variants)} variants with F0 below the queue gave no repeat grant, first: {missed[0]}")
+
+
+# A free behind an allocation that waits for a long refill
+
+LEVEL1_WORD = LEAF_WORD * LEAF_WORD
+
+
+@dataclass(frozen=True)
+class LongRefill:
+    """Blocks taken first by a batch, frees that insert below the queue and
+    push its last blocks out to the bitmap, frees that merge with queued
+    blocks, blocks one per level-1 word instead of one per leaf word, and
+    the batch presented with the first requests instead of after their
+    acceptance, which needs two streams."""
+
+    name: str
+    taken: int = 0
+    pushes: int = 0
+    merging: int = 0
+    level1: bool = False
+    together: bool = False
+
+
+# The batch then needs blocks that the walker reads from the bitmap
+LONG_REFILLS = (
+    LongRefill("two merges over leaf words", merging=2),
+    LongRefill("four merges over leaf words", merging=4),
+    LongRefill("a batch of 8 and a merge over leaf words", taken=8, merging=1),
+    LongRefill("a batch of 12 and three merges over leaf words", taken=12, merging=3),
+    LongRefill("four merges over leaf words, the batch with them", merging=4, together=True),
+    LongRefill("two merges over level-1 words", merging=2, level1=True),
+    LongRefill("three merges over level-1 words", merging=3, level1=True),
+    LongRefill("three merges over level-1 words, the batch with them", merging=3, level1=True, together=True),
+)
+
+# The queue holds every free block, so the pushed blocks are the only ones
+# in the bitmap. With fewer pushes than merges the batch splits a merged block.
+SPILLED_REFILLS = (
+    LongRefill("one push and one merge over leaf words", pushes=1, merging=1),
+    LongRefill("two pushes and one merge over leaf words", pushes=2, merging=1),
+    LongRefill("one push and two merges over leaf words", pushes=1, merging=2),
+    LongRefill("two pushes and two merges over leaf words", pushes=2, merging=2),
+    LongRefill("three pushes and three merges over leaf words", pushes=3, merging=3),
+    LongRefill("two pushes and two merges over leaf words, the batch with them", pushes=2, merging=2, together=True),
+    LongRefill("two pushes and two merges over level-1 words", pushes=2, merging=2, level1=True),
+)
+
+SPILLED_MISS = (
+    "a batch of 16 accepted behind a FREE that pushes a block out of a queue that held every free block and a FREE "
+    "that merges with a queued block waits inside for the walker"
+)
+add_known_misses(
+    [
+        ("test_free_behind_spilled_refill", "small", "free latency", SPILLED_MISS + ", and the FREE behind it takes 19 of 16 cycles"),
+        ("test_free_behind_spilled_refill", "small", "alloc delay by free", SPILLED_MISS + " 14 cycles longer than on a quiet engine"),
+        ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it takes 17 of 16 cycles"),
+        ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS + " 13 cycles longer than on a quiet engine"),
+    ]
+)
+
+
+def open_words(env: Env, start: int, end: int) -> list[int]:
+    """First pages of the leaf words from start to end whose first eight pages are unreserved."""
+    model = env.model
+    end = min(end, env.build.num_pages)
+    return [base for base in range(start, end, LEAF_WORD) if not any(model.is_reserved(page) for page in range(base, base + 8))]
+
+
+def level1_blocks(env: Env) -> list[int]:
+    """The second page of the lowest open leaf word of every level-1 word above the first."""
+    blocks = []
+    for start in range(LEVEL1_WORD, env.build.num_pages, LEVEL1_WORD):
+        found = open_words(env, start, start + LEVEL1_WORD)
+        if found:
+            blocks.append(found[0] + 1)
+    return blocks
+
+
+def long_refill_layout(env: Env, case: LongRefill) -> Optional[tuple[list[int], list[int], list[int]]]:
+    """Pages of the inserts, the queued blocks and the bitmap blocks, or None
+    where the pool has too few level-1 words. Every block is the second page
+    of its own leaf word with a live buddy, and the inserts sit in one word
+    below them. The lowest 16 blocks fill the queue. Without inserts the
+    bitmap gets the leaf words above them, or the lowest word of every
+    level-1 word above the first. With inserts it starts empty, and over
+    level-1 words the last queued blocks are the ones in those words."""
+    words = open_words(env, 0, LEVEL1_WORD)
+    inserts = [words[0] + 3 + 2 * index for index in range(case.pushes)]
+    if inserts:
+        words = words[1:]
+    far = level1_blocks(env) if case.level1 else []
+    if case.level1 and len(far) < (case.pushes or case.merging):
+        return None
+    mapped = []
+    if case.pushes:
+        queued = [base + 1 for base in words[: QUEUE_DEPTH - len(far[: case.pushes])]] + far[: case.pushes]
+    else:
+        queued = [base + 1 for base in words[:QUEUE_DEPTH]]
+        mapped = far if case.level1 else [base + 1 for base in words[QUEUE_DEPTH : QUEUE_DEPTH + case.taken + case.merging + 4]]
+    if len(queued) < QUEUE_DEPTH:
+        env.fail(f"only {len(queued)} open leaf words in the first level-1 word")
+    return inserts, queued, mapped
+
+
+def order0_replay(free: list[int], tickets: list[Ticket]) -> dict[int, list[int]]:
+    """Pages of every batch among the tickets, replayed in acceptance order
+    on the free order-0 blocks of the layout. A free merges when its buddy is
+    free, and the merged order-1 block is split again once order 0 runs out.
+    Every block around them is live, so nothing merges further."""
+    order0 = set(free)
+    order1: set[int] = set()
+    pages = {}
+    for ticket in sorted(tickets, key=lambda t: t.sequence):
+        request = ticket.request
+        if request.op == Op.FREE:
+            if request.page ^ 1 in order0:
+                order0.remove(request.page ^ 1)
+                order1.add(request.page & ~1)
+            else:
+                order0.add(request.page)
+            continue
+        taken = []
+        for _ in range(request.count):
+            if not order0:
+                block = min(order1)
+                order1.remove(block)
+                order0.update((block, block + 1))
+            taken.append(min(order0))
+            order0.remove(taken[-1])
+        pages[id(ticket)] = taken
+    return pages
+
+
+async def run_long_refill(env: Env, case: LongRefill) -> Optional[tuple[Ticket, Ticket]]:
+    """Lay out the case, time the batch on the quiet layout, then run the
+    requests of the case around it and check them. Returns the batch and
+    the quiet one, or None where the case does not fit the build."""
+    dut = env.dut
+    build = env.build
+    name = case.name
+    if case.together and env.streams == 1:
+        dut._log.info("%s not run: the batch presents on stream 0 with frees of other streams", name)
+        return None
+    layout = long_refill_layout(env, case)
+    if layout is None:
+        dut._log.info("%s not run: too few level-1 words above the first hold an open leaf word", name)
+        return None
+    inserts, queued, mapped = layout
+    live = {}
+    for page in queued + mapped + inserts:
+        live[page - 1] = 0
+        live[page] = 0
+    await lay_out(env, live, queued + mapped)
+    await quiet_engine(env)
+
+    # The same batch on the quiet layout, and its blocks back
+    idle = await env.do(Request(Op.BATCH, order=0, count=BATCH_MAX), 0)
+    env.expect(idle, Status.OK, queued)
+    for index, page in enumerate(idle.pages):
+        env.send(Request(Op.FREE, order=0, page=page), lane(env, index))
+    await env.settle()
+    if env.model.free_blocks(0) != sorted(queued + mapped):
+        env.fail(f"{name}: returning the quiet batch's blocks did not restore the layout")
+    await quiet_engine(env)
+
+    # A batch takes the lowest queued blocks, inserts push the last ones
+    # out, and frees of buddies take the next ones away
+    first = [Request(Op.BATCH, order=0, count=case.taken, gap=0)] if case.taken else []
+    first += [Request(Op.FREE, order=0, page=page, gap=0) for page in inserts]
+    first += [Request(Op.FREE, order=0, page=page - 1, gap=0) for page in queued[case.taken : case.taken + case.merging]]
+    outside = queued[QUEUE_DEPTH - case.pushes :] + mapped if case.pushes else mapped
+    beyond = case.taken + case.merging
+    if beyond < len(mapped):
+        behind = Request(Op.FREE, order=0, page=mapped[beyond] - 1, gap=0)
+        behind_what = "merges with the next bitmap block"
+    else:
+        behind = Request(Op.FREE, order=0, page=queued[case.taken + case.merging] + 1, gap=0)
+        behind_what = "has no free buddy"
+    after = Request(Op.FREE, order=0, page=outside[0] - 1, gap=0)
+    batch = Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0)
+    if env.streams == 1:
+        tickets = [env.send(request, 0) for request in first]
+        held = env.send(batch, 0)
+        second = env.send(behind, 0)
+        third = env.send(after, 0)
+    else:
+        planned = env.cycle + 4
+        tickets = []
+        for index, request in enumerate(first):
+            stream = 0 if request.op == Op.BATCH else spread(env, index)
+            tickets.append(await present_at(env, request, stream, planned))
+        if case.together and not case.taken:
+            held = await present_at(env, batch, 0, planned)
+        while any(t.accept_cycle is None for t in tickets):
+            await env.cycles(1)
+        if not case.together or case.taken:
+            held = env.send(batch, 0)
+        while held.accept_cycle is None:
+            await env.cycles(1)
+        second = env.send(behind, spread(env, 0))
+        third = env.send(after, spread(env, 1))
+    await env.settle()
+
+    # Expected from the layout, in the order in which the requests were accepted
+    pages = order0_replay(queued + mapped, tickets + [held])
+    for ticket in tickets + [held, second, third]:
+        env.expect(ticket, Status.OK, pages.get(id(ticket)))
+    needed = sum(1 for page in held.pages if page in outside)
+    wanted = min(case.taken + case.merging, case.pushes) if case.pushes else case.taken + case.merging
+    if not case.together and needed != wanted:
+        env.fail(f"{name}: the batch took {needed} blocks from outside the queue, the layout gives it {wanted}")
+
+    # Bounds. The batch reads order 0 only and takes queued blocks there
+    # alone, so it can wait for a refill at order 0 and for the drain of the
+    # maps that the frees write above it.
+    bound = free_bound(build.max_order)
+    summary = f"{name}: {timeline(tickets + [held, second, third])}"
+    for ticket in tickets + [second, third]:
+        if ticket.request.op == Op.FREE:
+            env.measure("free latency", ticket.latency, bound, f"{summary}; worst {ticket.request.describe()}")
+    refill = level1_word_refill(build.num_pages) if case.level1 else leaf_word_refill(build.num_pages)
+    hold_bound = turn_hold_bound(env.streams, build.max_order, [refill] + [MAP_DRAIN] * (build.max_order - 1), table=True)
+    allocations = [t for t in tickets if t.request.op == Op.BATCH] + [held]
+    env.measure_turn_holds(allocations, hold_bound, summary, "level-1 words" if case.level1 else "")
+    # Only frees are around the batch when no batch goes first
+    if not case.taken:
+        env.measure("alloc delay by free", held.latency - idle.latency, DELAY_BOUND, f"{summary}; {idle.latency} cycles on the quiet layout")
+
+    dut._log.info("%s", summary)
+    dut._log.info(
+        "%s: the batch takes %d blocks from outside the queue, held %d cycles at the port against H %d, answered after "
+        "%d cycles (%d on the quiet layout), %d from valid; the free behind it %s, latencies %d and %d of %d",
+        name,
+        needed,
+        held.port_hold,
+        hold_bound,
+        held.latency,
+        idle.latency,
+        held.from_valid,
+        behind_what,
+        second.latency,
+        third.latency,
+        bound,
+    )
+    await env.check_free_counts()
+    return held, idle
+
+
+async def long_refills(env: Env, cases: tuple[LongRefill, ...]) -> None:
+    """Every case that fits the build, then the longest waits of the batch."""
+    hold: Optional[tuple[int, str]] = None
+    delay: Optional[tuple[int, str]] = None
+    for case in cases:
+        result = await run_long_refill(env, case)
+        if result is None:
+            continue
+        held, idle = result
+        if hold is None or held.port_hold > hold[0]:
+            hold = (held.port_hold, case.name)
+        if delay is None or held.latency - idle.latency > delay[0]:
+            delay = (held.latency - idle.latency, case.name)
+    if hold is None or delay is None:
+        env.fail("no case fitted the pool, so no batch waited for a long refill")
+    env.dut._log.info(
+        "longest wait of the batch for its blocks: %d cycles at the port (%s), %d cycles over its latency on the quiet layout (%s)",
+        hold[0],
+        hold[1],
+        delay[0],
+        delay[1],
+    )
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_free_behind_long_refill(dut):
+    """Sixteen queued order-0 blocks, each with a live buddy in its own leaf
+    word, and more in the bitmap, one per leaf word or one per level-1 word.
+    Frees of the buddies of queued blocks merge with them, some after a
+    batch has taken the lowest queued blocks, so a batch of 16 presented
+    behind them needs several blocks that the walker must read from
+    separate words. With several streams the batch also presents together
+    with the frees. A free presents in the cycle after the batch is
+    accepted and a second one follows it. Every response is checked
+    against the model and every free against the free bound, and the
+    finish checks every allocation against the allocation bound. The
+    batch's hold at the port is checked against H, and its latency against
+    the same batch on the quiet layout where only frees are around it."""
+    env = await Env.create(dut, seed=713, budget=400_000, name="free behind long refill")
+    await long_refills(env, LONG_REFILLS)
+
+
+@tkv_test()
+async def test_free_behind_spilled_refill(dut):
+    """As test_free_behind_long_refill, but the queue holds every free
+    order-0 block, and frees of new blocks below it push its last blocks
+    out to the bitmap before the merging frees take queued blocks away.
+    The pushed blocks sit one per leaf word, or one per level-1 word."""
+    env = await Env.create(dut, seed=714, budget=400_000, name="free behind spilled refill")
+    await long_refills(env, SPILLED_REFILLS)
