@@ -1243,6 +1243,7 @@ add_known_misses(
         ("test_free_behind_spilled_refill", "small", "alloc delay by free", SPILLED_MISS + " 14 cycles longer than on a quiet engine"),
         ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it takes 17 of 16 cycles"),
         ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS + " 13 cycles longer than on a quiet engine"),
+        ("test_free_behind_spilled_refill", "mid", "alloc delay by free", SPILLED_MISS + " 15 cycles longer than on a quiet engine"),
     ]
 )
 
@@ -1284,7 +1285,8 @@ def long_refill_layout(env: Env, case: LongRefill) -> Optional[tuple[list[int], 
         queued = [base + 1 for base in words[: QUEUE_DEPTH - len(far[: case.pushes])]] + far[: case.pushes]
     else:
         queued = [base + 1 for base in words[:QUEUE_DEPTH]]
-        mapped = far if case.level1 else [base + 1 for base in words[QUEUE_DEPTH : QUEUE_DEPTH + case.taken + case.merging + 4]]
+        spare = case.taken + case.merging + 4
+        mapped = far[:spare] if case.level1 else [base + 1 for base in words[QUEUE_DEPTH : QUEUE_DEPTH + spare]]
     if len(queued) < QUEUE_DEPTH:
         env.fail(f"only {len(queued)} open leaf words in the first level-1 word")
     return inserts, queued, mapped
