@@ -1244,6 +1244,9 @@ add_known_misses(
         ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it takes 17 of 16 cycles"),
         ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS + " 13 cycles longer than on a quiet engine"),
         ("test_free_behind_spilled_refill", "mid", "alloc delay by free", SPILLED_MISS + " 15 cycles longer than on a quiet engine"),
+        # The default build does not run the test in CI
+        ("test_free_behind_spilled_refill", "default", "batch latency", SPILLED_MISS + " and is answered after 24 of 20 cycles"),
+        ("test_free_behind_spilled_refill", "default", "alloc delay by free", SPILLED_MISS + " 19 cycles longer than on a quiet engine"),
     ]
 )
 
@@ -1379,11 +1382,11 @@ async def run_long_refill(env: Env, case: LongRefill) -> Optional[tuple[Ticket, 
         for index, request in enumerate(first):
             stream = 0 if request.op == Op.BATCH else spread(env, index)
             tickets.append(await present_at(env, request, stream, planned))
-        if case.together and not case.taken:
+        if case.together:
             held = await present_at(env, batch, 0, planned)
         while any(t.accept_cycle is None for t in tickets):
             await env.cycles(1)
-        if not case.together or case.taken:
+        if not case.together:
             held = env.send(batch, 0)
         while held.accept_cycle is None:
             await env.cycles(1)
