@@ -1239,14 +1239,14 @@ SPILLED_MISS = (
 )
 add_known_misses(
     [
-        ("test_free_behind_spilled_refill", "small", "free latency", SPILLED_MISS + ", and the FREE behind it takes 19 of 16 cycles"),
-        ("test_free_behind_spilled_refill", "small", "alloc delay by free", SPILLED_MISS + " 14 cycles longer than on a quiet engine"),
-        ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it takes 17 of 16 cycles"),
-        ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS + " 13 cycles longer than on a quiet engine"),
-        ("test_free_behind_spilled_refill", "mid", "alloc delay by free", SPILLED_MISS + " 15 cycles longer than on a quiet engine"),
+        ("test_free_behind_spilled_refill", "small", "free latency", SPILLED_MISS + ", and the FREE behind it misses the free bound"),
+        ("test_free_behind_spilled_refill", "small", "alloc delay by free", SPILLED_MISS),
+        ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it misses the free bound"),
+        ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS),
+        ("test_free_behind_spilled_refill", "mid", "alloc delay by free", SPILLED_MISS),
         # The default build does not run the test in CI
-        ("test_free_behind_spilled_refill", "default", "batch latency", SPILLED_MISS + " and is answered after 24 of 20 cycles"),
-        ("test_free_behind_spilled_refill", "default", "alloc delay by free", SPILLED_MISS + " 19 cycles longer than on a quiet engine"),
+        ("test_free_behind_spilled_refill", "default", "batch latency", SPILLED_MISS + " past the allocation bound"),
+        ("test_free_behind_spilled_refill", "default", "alloc delay by free", SPILLED_MISS),
     ]
 )
 
