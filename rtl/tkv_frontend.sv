@@ -817,6 +817,13 @@ module tkv_frontend
   a_ready_needs_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept_en |-> o_req_ready == '0);
 
+  // The arbiter's restore wins over its advance, so a grant made in a restore
+  // cycle would leave no trace in its priority. No grant of any kind and no
+  // acceptance may fall in such a cycle or in any cycle with acceptance stopped.
+  a_stopped_grants_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_accept_en || grant_dropped |-> (ready_nxt == '0) && (accept == '0));
+
   a_claim_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(acc_select));
 
