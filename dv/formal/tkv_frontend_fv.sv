@@ -640,6 +640,9 @@ module tkv_frontend_fv
       assert ((op_valid == (queue_count_r != '0)));
       assert (idle == idle_expect);
       if (op_valid) assert (head_matches);
+      if (!i_accept_en || u_frontend.grant_dropped) begin
+        assert ((u_frontend.ready_nxt == '0) && (accept == '0));
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         assert (rsp_valid[s] == oldest_answered[s]);
         if (rsp_valid[s]) assert (rsp_matches[s]);
