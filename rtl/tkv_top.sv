@@ -114,8 +114,8 @@ module tkv_top
   logic                                             engine_busy_r;
   logic                                             engine_idle_r;
   logic                                             front_idle_r;
-  logic                                             table_clear_r;
-  logic                                             issue_clear_r;
+  logic                                             table_clear;
+  logic                                             issue_clear;
   qcount_t     [MAX_ORDER-1:0]                      queue_room;
   logic        [MAX_ORDER-1:0]                      queue_stocked;
   logic        [MAX_ORDER-1:0]                      queue_short;
@@ -149,14 +149,14 @@ module tkv_top
   localparam int unsigned RST_COPIES = RST_MAP + MAX_ORDER;
 
   logic [RST_COPIES-1:0] rst_copy;
-  logic                  rst_table_r;
-  logic                  rst_front_r;
-  logic                  rst_issue_r;
-  logic                  rst_split_r;
-  logic                  rst_merge_r;
-  logic                  rst_init_r;
-  logic                  rst_regs_r;
-  logic                  rst_top_r;
+  logic                  rst_table_n;
+  logic                  rst_front_n;
+  logic                  rst_issue_n;
+  logic                  rst_split_n;
+  logic                  rst_merge_n;
+  logic                  rst_init_n;
+  logic                  rst_regs_n;
+  logic                  rst_top_n;
 
 `ifndef SYNTHESIS
   /* verilator lint_off PROCASSINIT */
@@ -188,14 +188,14 @@ module tkv_top
     assign rst_copy[c] = rst_n_r;
   end
 
-  assign rst_table_r = rst_copy[RST_TABLE];
-  assign rst_front_r = rst_copy[RST_FRONT];
-  assign rst_issue_r = rst_copy[RST_ISSUE];
-  assign rst_split_r = rst_copy[RST_SPLIT];
-  assign rst_merge_r = rst_copy[RST_MERGE];
-  assign rst_init_r  = rst_copy[RST_INIT];
-  assign rst_regs_r  = rst_copy[RST_REGS];
-  assign rst_top_r   = rst_copy[RST_TOP];
+  assign rst_table_n = rst_copy[RST_TABLE];
+  assign rst_front_n = rst_copy[RST_FRONT];
+  assign rst_issue_n = rst_copy[RST_ISSUE];
+  assign rst_split_n = rst_copy[RST_SPLIT];
+  assign rst_merge_n = rst_copy[RST_MERGE];
+  assign rst_init_n  = rst_copy[RST_INIT];
+  assign rst_regs_n  = rst_copy[RST_REGS];
+  assign rst_top_n   = rst_copy[RST_TOP];
 
   // Request and response handshakes
   //
@@ -203,7 +203,7 @@ module tkv_top
   // i_rst_n low, so we close its handshakes at the ports. rst_in_r covers the
   // first of those cycles and the front end's own copy the second, which a
   // reset of one edge needs.
-  assign port_open   = rst_in_r && rst_front_r;
+  assign port_open   = rst_in_r && rst_front_n;
   assign o_req_ready = front_req_ready & {NUM_STREAMS{port_open}};
   assign o_rsp_valid = front_rsp_valid & {NUM_STREAMS{port_open}};
 
@@ -212,7 +212,7 @@ module tkv_top
   // Every idle flag lags the engine by one cycle, and the front end's, which
   // STATUS.IDLE reads without a lag, is delayed here to match the others.
   always_ff @(posedge i_clk) begin
-    if (!rst_top_r) begin
+    if (!rst_top_n) begin
       front_idle_r  <= 1'b1;
       engine_busy_r <= 1'b0;
       engine_idle_r <= 1'b1;
@@ -239,7 +239,7 @@ module tkv_top
 
     (* keep *)
     always_ff @(posedge i_clk) begin : p_copy
-      if (!rst_top_r) begin
+      if (!rst_top_n) begin
         clear_r <= 1'b0;
       end else begin
         clear_r <= init_clear;
@@ -249,8 +249,8 @@ module tkv_top
     assign clear_copy[c] = clear_r;
   end
 
-  assign table_clear_r = clear_copy[CLEAR_TABLE];
-  assign issue_clear_r = clear_copy[CLEAR_ISSUE];
+  assign table_clear = clear_copy[CLEAR_TABLE];
+  assign issue_clear = clear_copy[CLEAR_ISSUE];
 
   tkv_frontend #(
       .NUM_PAGES  (NUM_PAGES),
@@ -260,7 +260,7 @@ module tkv_top
       .RSP_SLOTS  (RSP_SLOTS)
   ) u_frontend (
       .i_clk       (i_clk),
-      .i_rst_n     (rst_front_r),
+      .i_rst_n     (rst_front_n),
       .i_req_valid (i_req_valid),
       .o_req_ready (front_req_ready),
       .i_req_tag   (i_req_tag),
@@ -301,8 +301,8 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_issue (
       .i_clk        (i_clk),
-      .i_rst_n      (rst_issue_r),
-      .i_clear      (issue_clear_r),
+      .i_rst_n      (rst_issue_n),
+      .i_clear      (issue_clear),
       .i_op_valid   (op_valid),
       .i_op         (op_head),
       .o_op_pop     (op_pop),
@@ -334,7 +334,7 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_split (
       .i_clk        (i_clk),
-      .i_rst_n      (rst_split_r),
+      .i_rst_n      (rst_split_n),
       .i_fire       (alloc_fire),
       .i_op         (fire_op),
       .i_plan       (fire_plan),
@@ -351,7 +351,7 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER)
   ) u_coalesce (
       .i_clk         (i_clk),
-      .i_rst_n       (rst_merge_r),
+      .i_rst_n       (rst_merge_n),
       .i_fire        (free_fire),
       .i_op          (fire_op),
       .o_probe_valid (probe_valid),
@@ -378,7 +378,7 @@ module tkv_top
 
     (* keep *)
     always_ff @(posedge i_clk) begin : p_init
-      if (!rst_top_r) begin
+      if (!rst_top_n) begin
         init_valid_r <= 1'b0;
       end else begin
         init_valid_r <= init_blk.valid && (init_blk.order == order_t'(m));
@@ -430,8 +430,8 @@ module tkv_top
       .MARK_RESERVE(MARK_RESERVE)
   ) u_order_table (
       .i_clk         (i_clk),
-      .i_rst_n       (rst_table_r),
-      .i_clear       (table_clear_r),
+      .i_rst_n       (rst_table_n),
+      .i_clear       (table_clear),
       .i_ahead       (ahead_table),
       .i_mark        (mark),
       .i_check       (check),
@@ -446,7 +446,7 @@ module tkv_top
       .NUM_RSV  (NUM_RSV)
   ) u_init (
       .i_clk      (i_clk),
-      .i_rst_n    (rst_init_r),
+      .i_rst_n    (rst_init_n),
       .i_start    (init_start),
       .i_rsv_base (rsv_base),
       .i_rsv_count(rsv_count),
@@ -467,7 +467,7 @@ module tkv_top
       .RSV_COUNT  (RSV_COUNT)
   ) u_regs (
       .i_clk       (i_clk),
-      .i_rst_n     (rst_regs_r),
+      .i_rst_n     (rst_regs_n),
       .i_psel      (i_psel),
       .i_penable   (i_penable),
       .i_pwrite    (i_pwrite),
@@ -514,14 +514,14 @@ module tkv_top
 
   // Early reads name a block of the pool and never come during a clear
   a_ahead_in_pool :
-  assert property (@(posedge i_clk) disable iff (!rst_top_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_n)
       ahead_table.valid |-> (32'(ahead_table.page) < NUM_PAGES) &&
                             (32'(ahead_table.order) < MAX_ORDER) && !init_clear &&
-                            !table_clear_r);
+                            !table_clear);
 
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_ahead_check
     a_ahead_map_in_pool :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
         ahead_map[m].valid |-> (32'(ahead_map[m].page) < NUM_PAGES) &&
                                (32'(ahead_map[m].order) <= m) && !init_clear &&
                                !clear_copy[CLEAR_MAP+m]);
@@ -558,7 +558,7 @@ module tkv_top
         2'(u_frontend.g_stream[s].u_slots.i_wr[2].valid);
 
     always_ff @(posedge i_clk) begin
-      if (!rst_top_r) begin
+      if (!rst_top_n) begin
         accepted_r   <= '0;
         written_r    <= '0;
         unanswered_r <= '0;
@@ -593,29 +593,29 @@ module tkv_top
     // which a stream may break while i_rst_n is low, and the front end runs
     // on for two cycles after that with its handshakes closed at the ports.
     a_known_still_valid :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r || !i_rst_n || !port_open)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n || !i_rst_n || !port_open)
         u_frontend.known_r[s] |-> i_req_valid[s]);
 
     a_grant_taken :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r || !i_rst_n || !port_open)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n || !i_rst_n || !port_open)
         o_req_ready[s] && !u_frontend.repeat_r |-> i_req_valid[s]);
 
     // A response leaves only for an accepted request, oldest first
     a_response_after_accept :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
         front_rsp_valid[s] |-> (accepted_r != '0) && (written_r != '0));
 
     a_response_in_order :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
         front_rsp_valid[s] |-> o_rsp_tag[s] == tag_track_r[0]);
 
     // Every accepted request is written exactly once into its slot
     a_written_once :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
         32'(written_r) + 32'(slot_writes) <= 32'(accepted_r) + 32'(req_accept));
 
     a_answered :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r) unanswered_r < WAIT_W'(ANSWER_LIMIT));
+    assert property (@(posedge i_clk) disable iff (!rst_top_n) unanswered_r < WAIT_W'(ANSWER_LIMIT));
   end
 
   // Exclusive ownership of every page
@@ -728,13 +728,13 @@ module tkv_top
     own_overlap_r   <= 1'b0;
     own_free_live_r <= 1'b0;
     own_lost_r      <= 1'b0;
-    if (!rst_top_r) begin
+    if (!rst_top_n) begin
       own_check_r.valid <= 1'b0;
     end else begin
       own_check_r <= check;
     end
 
-    if (!rst_top_r || table_clear_r) begin
+    if (!rst_top_n || table_clear) begin
       for (int p = 0; p < NUM_PAGES; p++) begin
         own_r[p] <= OWN_NONE;
       end
@@ -841,13 +841,13 @@ module tkv_top
     end
 
     a_held_blocks_free :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_misplaced[m])
+    assert property (@(posedge i_clk) disable iff (!rst_top_n) !own_misplaced[m])
     else $error("queued or staged block of order %0d that is not free at that order", m);
   end
 
   for (genvar m = 0; m < MAX_ORDER; m++) begin : g_own_refill
     a_refill_block_free :
-    assert property (@(posedge i_clk) disable iff (!rst_top_r)
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
         g_map[m].u_map.refill_valid_r |->
             (own_r[own_page(block_t'(g_map[m].u_map.refill_block_r), m, 0)] == OWN_FREE)
             && (own_order_r[own_page(block_t'(g_map[m].u_map.refill_block_r), m, 0)]
@@ -856,19 +856,19 @@ module tkv_top
   end
 
   a_free_blocks_apart :
-  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_overlap_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_n) !own_overlap_r)
   else $error("free block inserted over a free page");
 
   a_blocks_land_apart :
-  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_land_overlap)
+  assert property (@(posedge i_clk) disable iff (!rst_top_n) !own_land_overlap)
   else $error("two blocks inserted or marked on one page in the same cycle");
 
   a_free_not_live :
-  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_free_live_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_n) !own_free_live_r)
   else $error("page both free and allocated");
 
   a_owned_on_release :
-  assert property (@(posedge i_clk) disable iff (!rst_top_r) !own_lost_r)
+  assert property (@(posedge i_clk) disable iff (!rst_top_n) !own_lost_r)
   else $error("pop, remove or passed check of a page not held that way at its order");
 `endif
 
