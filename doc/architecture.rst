@@ -220,15 +220,15 @@ Copy                           Bit of ``rst_copy``  Count   Drives
 ``rst_copy[RST_MAP+m]``        8 + ``m``            10      ``tkv_free_map`` of order ``m`` with its
                                                             queue, pending buffer, levels, walker and
                                                             RAMs
-``rst_table_r``                0 (``RST_TABLE``)    1       ``tkv_order_table``, mark buffer, RAMs
-``rst_front_r``                1 (``RST_FRONT``)    1       ``tkv_frontend``, response slots, FIFO,
+``rst_table_n``                0 (``RST_TABLE``)    1       ``tkv_order_table``, mark buffer, RAMs
+``rst_front_n``                1 (``RST_FRONT``)    1       ``tkv_frontend``, response slots, FIFO,
                                                             arbiter
-``rst_issue_r``                2 (``RST_ISSUE``)    1       ``tkv_issue``
-``rst_split_r``                3 (``RST_SPLIT``)    1       ``tkv_split_engine``
-``rst_merge_r``                4 (``RST_MERGE``)    1       ``tkv_coalesce``
-``rst_init_r``                 5 (``RST_INIT``)     1       ``tkv_init``
-``rst_regs_r``                 6 (``RST_REGS``)     1       ``tkv_regs``, watermark, error log
-``rst_top_r``                  7 (``RST_TOP``)      1       The copies of the initializer's block and
+``rst_issue_n``                2 (``RST_ISSUE``)    1       ``tkv_issue``
+``rst_split_n``                3 (``RST_SPLIT``)    1       ``tkv_split_engine``
+``rst_merge_n``                4 (``RST_MERGE``)    1       ``tkv_coalesce``
+``rst_init_n``                 5 (``RST_INIT``)     1       ``tkv_init``
+``rst_regs_n``                 6 (``RST_REGS``)     1       ``tkv_regs``, watermark, error log
+``rst_top_n``                  7 (``RST_TOP``)      1       The copies of the initializer's block and
                                                             clear below
 =============================  ===================  ======  ==========================================
 
@@ -411,7 +411,7 @@ Copy of map ``m``              Contents
 =============================  ===================================================
 
 The order table and the issue unit get their own clear copies
-(``table_clear_r`` and ``issue_clear_r``, bits ``CLEAR_TABLE`` and
+(``table_clear`` and ``issue_clear``, bits ``CLEAR_TABLE`` and
 ``CLEAR_ISSUE`` of ``clear_copy``, which ``CLEAR_MAP + m`` follows for the
 maps). The issue unit keeps taking
 ``o_blk`` straight from the initializer into its own input register. A
@@ -469,12 +469,12 @@ Hazards
   for at most two more cycles and is discarded at E+2. Its response is never
   seen, even that of a decode error, which is written at acceptance, because
   the port gate closes ``o_rsp_valid`` from the cycle after E. The gate is
-  ``rst_in_r && rst_front_r``, because after a reset of one edge
+  ``rst_in_r && rst_front_n``, because after a reset of one edge
   ``rst_in_r`` is high again in the last cycle in which the front end still
   runs.
 - A reset during the rebuild. The initializer is reset at E+2 with every
   unit and starts again with its clear at F+2. A block in a map's copy at
-  E+2 is dropped, because the copy valids are reset by ``rst_top_r``.
+  E+2 is dropped, because the copy valids are reset by ``rst_top_n``.
 - A clear meets a ``LEAD`` 2 read in flight. Unchanged. The read is dropped
   before it reaches the array, and the unit is quiet during the clear.
 - Units leaving reset at different edges. None do, because every copy has

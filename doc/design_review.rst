@@ -599,20 +599,28 @@ Findings of the tests
      - ``test_reinit_turn_fairness``, ``test_reinit_turn_among_free_flood``
        (both check ``H`` only, far above the holds seen)
    * - W7
-     - ``rst_table_r`` to ``rst_top_r``, ``table_clear_r`` and
-       ``issue_clear_r`` in ``tkv_top`` are now names of bits of the copy
-       vectors, not registers, and keep the ``_r`` suffix.
+     - The bits of the reset and clear copy vectors in ``tkv_top`` were
+       named ``rst_table_r`` to ``rst_top_r``, ``table_clear_r`` and
+       ``issue_clear_r``, although they are not registers.
      - Low
-     - None yet. The names are kept so that the unit ports and the
-       ownership assertions read as before.
-     - Not applicable
+     - They are named ``rst_table_n`` to ``rst_top_n``, ``table_clear``
+       and ``issue_clear``. The copy registers keep their names, and the
+       elaborated logic of the small, mid and default builds is unchanged.
+     - ``make lint``, ``make elab``
    * - W8
      - The arbiter's restore takes priority over a grant in the same cycle.
        The front end never grants while acceptance is stopped, but no
-       assertion states it.
+       assertion stated it.
      - Low
-     - None yet.
-     - Not applicable
+     - ``a_stopped_grants_nothing`` in ``tkv_frontend`` asserts that
+       nothing is granted or accepted while ``i_accept_en`` is low or the
+       arbiter restores, and the ``frontend_order`` and
+       ``frontend_claim`` harnesses assert the same. With the grant not
+       stopped by ``i_accept_en`` in a scratch copy, the assertion stops
+       both REINIT tests at their first write and ``frontend_order``
+       fails at step 2.
+     - ``test_reinit_turn_fairness``, ``test_reinit_turn_among_free_flood``,
+       ``make formal-frontend_order``
    * - W9
      - The unit test of the storage and arbiter left ``o_empty_nxt`` of
        ``tkv_fifo`` unconnected, which stopped its build, and a comment of the FIFO claims where the
@@ -623,3 +631,19 @@ Findings of the tests
        push is kept outermost in the expression.
      - ``fifo_random`` in ``dv/unit/bank_ram``, and the FIFO's assertions in
        every top-level test
+   * - W10
+     - Small build, seed 714. The order-0 queue holds every free order-0
+       block (129, 193 and so on to 1153). One stream sends FREE(0, 67),
+       which inserts below the full queue and pushes 1153 out to the
+       bitmap, FREE(0, 128), which merges with the queued 129, and a BATCH
+       of 16 at order 0. The batch is accepted in the cycle after its valid
+       rises while the queue is one block short, waits inside for the
+       walker and is answered after 18 cycles (5 without the FREEs). The
+       two FREEs behind it take 19 and 18 cycles against the free bound of
+       16. At 2^20 pages the batch takes 24 cycles against the bound of 20.
+     - High
+     - No fix yet. Neither the stocked flag nor the FREE's claim counts
+       the pushed-out block, as in row W1, and the change of row W5 that
+       touched the same rule broke the delay bound.
+     - ``test_free_behind_spilled_refill`` on the small, chain and mid
+       builds, as a listed miss

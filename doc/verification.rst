@@ -228,6 +228,7 @@ frontend_order  ``push_op.slot`` set to 0                           link fails, 
 frontend_order  Decode writer valid on every acceptance             fails at step 2
 frontend_order  Ring offers its head slot before it is filled       fails at step 3
 frontend_claim  ``free_release`` taken from X2 instead of X3        fails at step 6 (bmc)
+frontend_order  Arbiter grant not stopped by ``i_accept_en``        fails at step 2
 frontend_fair   ``turn_above_nxt`` held at ``turn_above_r``         both forms fail, step 7
 issue           ``free_valid_r`` made sticky                        fails at step 6
 issue           Waiting free's early read needs ``slot_busy``       fails at step 5
