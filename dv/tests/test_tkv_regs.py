@@ -47,6 +47,7 @@ from tkv_reg_model import (
     merge_bytes,
     precedes,
 )
+from tkv_helpers import timeline
 from tkv_traffic import RandomTraffic, drain_pool
 
 # AVAIL_m may trail the free counts by up to 8 cycles, and a read may show
@@ -225,10 +226,12 @@ class Bench:
 
         scoreboard.on_accept = guarded
 
-    async def reinit(self, second_write_at: Optional[float] = None, zero_write_at: Optional[float] = None, expected_cycles: int = 0) -> int:
-        """Write CTRL.REINIT, follow the rebuild and return its length in
-        cycles. The optional writes are placed at that share of
-        expected_cycles after the REINIT write."""
+    async def reinit(
+        self, second_write_at: Optional[float] = None, zero_write_at: Optional[float] = None, expected_cycles: int = 0, at: Optional[int] = None
+    ) -> int:
+        """Write CTRL.REINIT, in the access cycle at when given, follow the
+        rebuild and return its length in cycles. The optional writes are
+        placed at that share of expected_cycles after the REINIT write."""
         env = self.env
         port = self.port
         env.budget += env.init_budget()
@@ -240,7 +243,7 @@ class Bench:
 
         # The scoreboard worked out every accepted response at acceptance, so
         # the model can move to the new pool as soon as the write is done.
-        transfer, effects = await self.write(CTRL, CTRL_REINIT)
+        transfer, effects = await self.write(CTRL, CTRL_REINIT, at=at)
         if not effects.get("reinit"):
             raise TestbenchError("the REINIT write was not modelled as one")
         write_cycle = transfer.cycle
@@ -1381,9 +1384,11 @@ def second_ranges(build, rng: random.Random) -> list[tuple[int, int]]:
     return (ranges + [(0, 0)] * build.num_rsv)[: build.num_rsv]
 
 
-async def check_new_pool(bench: Bench, what: str) -> None:
+async def check_new_pool(bench: Bench, what: str, give_back: bool = True) -> None:
     """The pool must be exactly the initial pool of the ranges: counts first,
-    then every block allocated against the model and given back."""
+    then every block allocated against the model and, with give_back, given
+    back. Giving back 2^20 pages takes one FREE a block, so a test that ends
+    there can leave the pool drained."""
     env = bench.env
     if not bench.model.is_initial():
         raise TestbenchError("the model is not at its initial pool")
@@ -1396,6 +1401,8 @@ async def check_new_pool(bench: Bench, what: str) -> None:
         env.expect(ticket, Status.NO_SPACE)
     await bench.quiesce()
     await bench.check_all(what + " with every block allocated")
+    if not give_back:
+        return
     await env.free_all()
     await bench.quiesce()
     await bench.check_all(what + " after allocating and freeing the whole pool")
@@ -1496,35 +1503,121 @@ async def test_reg_reinit(dut):
     await env.finish()
 
 
+# The REINIT write falls this many cycles after the volley rises. By then
+# some streams have been accepted, from two cycles after the rise or from the
+# next cycle on a lone stream, and none is answered yet, because an ALLOC in
+# an idle engine takes five cycles.
+VOLLEY_WRITE_DELAY = 5
+VOLLEY_DEPTH = 3
+VOLLEY_KINDS = (Op.ALLOC, Op.BATCH, Op.FREE)
+
+
+def volley(env: Env, rng: random.Random, present: int) -> None:
+    """Requests back to back on every idle stream from the given cycle, the
+    operations turned by one from each stream to the next. A FREE takes a
+    live block, or becomes an ALLOC once none is left."""
+    build = env.build
+    live = sorted(env.model.live.items())
+    rng.shuffle(live)
+    weights = [2.0 ** -(0.6 * order) for order in range(build.max_order)]
+    for stream in range(env.streams):
+        for index in range(VOLLEY_DEPTH):
+            op = VOLLEY_KINDS[(stream + index) % len(VOLLEY_KINDS)]
+            gap = present - env.cycle - 1 if index == 0 else 0
+            order = rng.choices(range(build.max_order), weights)[0]
+            if op == Op.FREE and live:
+                page, order = live.pop()
+                request = Request(Op.FREE, order=order, page=page, gap=gap)
+            elif op == Op.BATCH:
+                request = Request(Op.BATCH, order=order, count=rng.randint(2, 6), gap=gap)
+            else:
+                request = Request(Op.ALLOC, order=order, gap=gap)
+            env.send(request, stream)
+
+
 @cocotb.test()
 async def test_reg_reinit_under_traffic(dut):
-    """One rebuild written while every stream presents back to back, kept
-    short for the full pool."""
+    """One rebuild written while every stream presents back to back, with an
+    ALLOC, a BATCH and a FREE among the requests in flight or held at the
+    write. Older requests must be answered on the old pool before the
+    rebuild ends and held ones on the new pool, and the new pool must be
+    exactly the initial one. The pool is drained, not given back, to keep
+    the full size short."""
     bench = await Bench.create(dut, seed=313, budget=30_000, name="reinitialization under traffic")
     env = bench.env
-    build = env.build
+    rng = bench.rng
     env.set_gaps(0, 0)
     env.set_backpressure([1.0] * env.streams)
-    traffic = RandomTraffic(env, 40 + 30 * env.streams, seed=3131 + SEED_OFFSET, error_rate=0.0)
+
+    # Live blocks for the FREEs
+    traffic = RandomTraffic(env, 20 + 10 * env.streams, seed=3131 + SEED_OFFSET, error_rate=0.0)
     traffic.start()
     await env.cycles(40)
-    await bench.reinit()
-    write_cycle, _ = bench.last_reinit
-    await env.cycles(60)
     traffic.stop()
     await env.settle()
 
-    in_flight = [t for t in env.scoreboard.history if t.accept_cycle < write_cycle < t.response_cycle]
-    after = [t for t in env.scoreboard.history if t.accept_cycle > write_cycle]
+    # Volley on every stream and traffic behind it, through the rebuild
+    present = env.cycle + 8
+    write = present + VOLLEY_WRITE_DELAY
+    volley(env, rng, present)
+    behind = RandomTraffic(env, 10 * env.streams, seed=3132 + SEED_OFFSET, error_rate=0.0)
+    behind.start()
+    old_pool = env.model
+    misses = len(env.init_misses)
+    await bench.reinit(at=write)
+    last_busy = env.init_last_busy
+
+    # Rebuild time, with W bounded from the ports
+    if env.reinit_wait_range is None or last_busy is None:
+        env.fail(f"the rebuild after the REINIT write of cycle {write} was not timed")
+    if len(env.init_misses) > misses:
+        env.fail(env.init_misses[-1])
+    low, high = env.reinit_wait_range
+    if low < 2:
+        env.fail(f"the ports show the engine idle at the REINIT write of cycle {write} (W from {low} to {high}), so the rebuild waited for nothing")
+    await env.settle()
+    behind.stop()
+
+    # What met the write, as the ports saw it
+    history = env.scoreboard.history
+    in_flight = [t for t in history if t.accept_cycle <= write and (t.response_cycle is None or t.response_cycle > write)]
+    held = [t for t in history if t.present_cycle is not None and t.present_cycle <= write < t.accept_cycle]
+    met = in_flight + held
+    kinds = {Op(t.request.op) for t in met}
+    streams = {t.stream for t in met}
     dut._log.info(
-        "REINIT written at cycle %d with %d requests in flight, %d accepted after the rebuild",
-        write_cycle,
-        len(in_flight),
-        len(after),
+        "REINIT written at cycle %d with W from %d to %d: in flight %s, held %s",
+        write,
+        low,
+        high,
+        timeline(in_flight) or "none",
+        timeline(held) or "none",
     )
-    if not in_flight:
-        env.fail("no request was in flight when CTRL.REINIT was written")
-    if not after:
+    if len(in_flight) < 2 or not kinds.issuperset(VOLLEY_KINDS) or len(streams) < min(3, env.streams):
+        env.fail(
+            f"the REINIT write of cycle {write} met {len(in_flight)} requests in flight and {len(held)} held, "
+            f"of kinds {sorted(k.name for k in kinds)} on streams {sorted(streams)}, short of an ALLOC, a BATCH and a FREE "
+            f"on {min(3, env.streams)} streams with two in flight"
+        )
+    if not any(t.accept_cycle > write for t in history):
         env.fail("no request was accepted after the rebuild")
+
+    # Older requests answered on the old pool before the rebuild ended
+    late = [t for t in in_flight if t.response_cycle > last_busy]
+    if late:
+        env.fail(
+            f"{late[0].request.describe()} on stream {late[0].stream}, accepted at cycle {late[0].accept_cycle} before the REINIT "
+            f"write of cycle {write}, was answered at cycle {late[0].response_cycle}, after STATUS.INIT_BUSY read 1 for cycle {last_busy}"
+        )
+
+    # Blocks live at the write are gone from the new pool
+    frees = [env.send(Request(Op.FREE, order=order, page=page), index % env.streams) for index, (page, order) in enumerate(sorted(old_pool.live.items()))]
+    await env.settle()
+    gone = sum(1 for t in frees if t.status == Status.NOT_ALLOCATED)
+    dut._log.info("%d blocks live at the write were freed after the rebuild, %d of them answered NOT_ALLOCATED", len(frees), gone)
+    if not gone:
+        env.fail("no FREE of a block live at the REINIT write met the block discarded")
+
     await env.free_all()
+    await check_new_pool(bench, " after the rebuild under traffic", give_back=False)
     await env.finish()
