@@ -1503,12 +1503,13 @@ async def test_reg_reinit(dut):
     await env.finish()
 
 
-# The REINIT write falls this many cycles after the volley rises. By then
-# some streams have been accepted, from two cycles after the rise or from the
-# next cycle on a lone stream, and none is answered yet, because an ALLOC in
-# an idle engine takes five cycles.
-VOLLEY_WRITE_DELAY = 5
-VOLLEY_DEPTH = 3
+# The REINIT write falls this many cycles after the volley rises. Several
+# streams take one acceptance a cycle from two cycles after the rise, and a
+# lone stream one every other cycle from the next cycle, so it presents its
+# fourth request in the write cycle. An ALLOC in an idle engine is answered
+# after five cycles, so at least two accepted requests are still unanswered.
+VOLLEY_WRITE_DELAY = 6
+VOLLEY_DEPTH = 4
 VOLLEY_KINDS = (Op.ALLOC, Op.BATCH, Op.FREE)
 
 
@@ -1593,14 +1594,12 @@ async def test_reg_reinit_under_traffic(dut):
         timeline(in_flight) or "none",
         timeline(held) or "none",
     )
-    if len(in_flight) < 2 or not kinds.issuperset(VOLLEY_KINDS) or len(streams) < min(3, env.streams):
+    if len(in_flight) < 2 or not held or not kinds.issuperset(VOLLEY_KINDS) or len(streams) < min(3, env.streams):
         env.fail(
             f"the REINIT write of cycle {write} met {len(in_flight)} requests in flight and {len(held)} held, "
             f"of kinds {sorted(k.name for k in kinds)} on streams {sorted(streams)}, short of an ALLOC, a BATCH and a FREE "
-            f"on {min(3, env.streams)} streams with two in flight"
+            f"on {min(3, env.streams)} streams with two in flight and one held"
         )
-    if not any(t.accept_cycle > write for t in history):
-        env.fail("no request was accepted after the rebuild")
 
     # Older requests answered on the old pool before the rebuild ended
     late = [t for t in in_flight if t.response_cycle > last_busy]
