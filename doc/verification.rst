@@ -46,10 +46,16 @@ and every REINIT is timed against the interface's exact figure, on both
 sides, from the STATUS reads of the test and a poll of its own. The idle wait
 ``W`` of a REINIT is bounded from the ports alone (``reinit_wait_bounds`` in
 ``dv/tb/tkv_env.py``). It is exact when the engine was idle before the
-write. Under traffic the upper bound adds 16 + 2 * 16 + S + 5 + 144 cycles of
-drain to the last response, far more than the 1 to 11 cycles above the lower
+write. Under traffic the upper bound adds 16 + (31 + S + 5) + 144 cycles of
+drain to the last response, where 31 + S + 5 is the refill of 16 blocks that
+sit one per level-1 word, far more than the 1 to 11 cycles above the lower
 bound that the runs of the chain, mid and default builds saw
 (``make -C dv test-chain``, ``test-mid`` and ``test-default``).
+``test_reg_reinit_under_traffic`` writes CTRL.REINIT while an ALLOC, a BATCH
+and a FREE of several streams are in flight or held at the ports. It checks
+that the older requests are answered on the old pool and the held ones on the
+new, frees every block that was live at the write, and drains the new pool
+against the model (13,168 cycles on the default build).
 
 ``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
 operation, order and status at the port, batch counts 1 to 16, a batch
