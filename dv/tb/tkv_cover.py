@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import bisect
 import logging
 import os
 import sys
@@ -56,6 +57,26 @@ REVIEW_ROWS = {
     "T11": ("test_random_mixed", "an allocation accepted while another stream presents one and holds back its own response"),
     "T12": ("bank RAM unit test", "a documentation fault"),
     "T13": ("test_registers", "initialization within 128 cycles plus two per block, with the polling slack"),
+    "U1": ("test_free_behind_waiting_batch", "a FREE into the bitmap of a full queue, an ALLOC and a BATCH of 16 at its order, and a FREE accepted while that BATCH is inside"),
+    "U2": ("test_alloc_among_free_flood", "an allocation presented for 4 cycles or more while six other streams present checked FREEs in every one of them"),
+    "U3": ("test_lone_stream_slots_full", "a lone stream presenting with RSP_SLOTS requests outstanding and its oldest response held"),
+    "U4": ("test_lone_batch_after_repeat", "on a lone stream, a BATCH on a repeat grant and a BATCH of its order presented right behind it, 16 blocks or more between them"),
+    "U5": ("order table unit test", "marks arriving at the order table after its busy fell"),
+    "U6": ("assertion stocked_is_exact", "the room of a split tail of an allocation waiting in the issue slot"),
+    "U7": ("test_port_reinit_behind_requests", "CTRL.REINIT written in the cycle that accepts an allocation, with another stream's allocation presented and accepted after the rebuild"),
+    "V1": ("test_reset_on_decode_error", "a request that fails decoding accepted at the first edge with i_rst_n low"),
+    "V2": ("test_reset_lengths_init_time", "a reset of one edge, followed by an initialization timed against the interface"),
+    "V3": ("test_status_idle_after_acceptance", "a STATUS read whose setup cycle is the cycle after an acceptance, with that request not yet answered"),
+    "V4": ("test_free_behind_refill_wait", "on a lone stream, a FREE that pushes the last block of a full queue out, an allocation of its order presented in the next cycle, and a FREE accepted while that allocation is inside"),
+    "W1": ("test_free_behind_refill_wait", "on a lone stream, a FREE with a live buddy below the queue of an order with 19 free blocks or more, and an allocation of its order presented in the next cycle"),
+    "W2": ("test_reinit_turn_among_free_flood", "CTRL.REINIT written in the cycle after an allocation rose, with every other stream presenting a FREE, and the allocation accepted after the rebuild"),
+    "W3": ("test_reinit_with_alloc_in_write_cycle", "a REINIT written on a busy engine, whose rebuild fits the idle wait bounded from the ports"),
+    "W4": ("test_refill_wait_grows", "an allocation held 8 cycles or more at the port, with two FREEs of other streams at its order or above accepted from its fourth cycle on"),
+    "W5": ("test_free_behind_refill_wait", "on a lone stream, a FREE whose buddy is among the 16 lowest free blocks of an order with more than 16, and a BATCH of 16 at its order presented in the next cycle"),
+    "W6": ("test_reinit_turn_fairness", "an allocation presented across a REINIT, and a checked FREE of another stream that probes its order accepted within 2 cycles of the resumed acceptance"),
+    "W7": ("not applicable", "a naming finding"),
+    "W8": ("not applicable", "a missing assertion"),
+    "W9": ("bank RAM unit test fifo_random", "a unit bench connection and a comment"),
 }
 
 
@@ -101,6 +122,13 @@ KNOWN_UNHIT = {
     "review.T5": "the staging append cannot be placed from the ports, the free map unit tests make it",
     "review.T6": "the pending bitmap write cannot be placed from the ports, the free map unit test makes it",
     "review.T12": "a documentation fault with no simulation situation",
+    "review.U5": "the marks that reach the order table after its busy fell are not seen at the ports, the order table unit test "
+    "order_table_batches_after_busy_low makes the case and a_no_overflow checks it in every simulation",
+    "review.U6": "the room that the issue unit shows for a waiting plan is not seen at the ports, stocked_is_exact checks it in "
+    "every simulation and no top-level test is named",
+    "review.W7": "a naming finding with no simulation situation",
+    "review.W8": "a missing assertion, and the grant during a stopped acceptance that it would state never happens",
+    "review.W9": "a unit bench connection and a comment, with no top-level situation, fifo_random in the bank RAM unit test covers it",
     "walker.bubble": "the bubble starts on the fifth early read of a free that probes a map the turn owner waits for, "
     "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then",
 }
@@ -175,6 +203,9 @@ STATUS_NAMES = {0: "ok", 1: "no_space", 2: "bad_request", 3: "bad_range", 4: "mi
 ALLOC, FREE, BATCH = 0, 1, 2
 OK, NO_SPACE, NOT_ALLOCATED, WRONG_ORDER = 0, 1, 5, 6
 LEAF_WORD = 64
+QUEUE_DEPTH = 16
+# FREEs that pass decoding reach the order table check and the probes
+CHECKED = (OK, NOT_ALLOCATED, WRONG_ORDER)
 # Accepted requests kept for the situations that span a few cycles
 WINDOW_CYCLES = 32
 
@@ -226,6 +257,12 @@ class PortCover:
             facts["free"] = model.free_count(order)
             facts["buddy_free"] = model.free_order_of(page ^ (1 << order)) == order if page < model.num_pages else False
             facts["exhausted"] = {level for level in range(order + 1, self.max_order) if not model.capacity(level)}
+            # Free blocks of the order below the page and below its buddy,
+            # against the 16 lowest that the queue holds
+            if facts["free"] >= QUEUE_DEPTH and page < model.num_pages:
+                blocks = model.free_blocks(order)
+                facts["rank"] = bisect.bisect_left(blocks, page)
+                facts["buddy_rank"] = bisect.bisect_left(blocks, page ^ (1 << order))
         return facts
 
     def accept(self, model, ticket, facts: dict) -> None:
@@ -366,6 +403,164 @@ class PortCover:
                 hit(f"in_flight_at_reset.{age}")
                 count += 1
         return count
+
+    # Later review rows, found over the whole test once every response is known
+
+    def review(self, history, reinits: list[int], status_setups: list[int]) -> None:
+        tickets = sorted((t for t in history if t.accept_cycle is not None), key=lambda t: t.sequence)
+        self.review_frees(tickets)
+        self.review_lone(tickets)
+        self.review_flood(tickets)
+        self.review_holds(tickets)
+        self.review_reinits(tickets, reinits)
+        accepted = {t.accept_cycle: t for t in tickets}
+        for setup in status_setups:
+            ticket = accepted.get(setup - 1)
+            if ticket is not None and answered_after(ticket, setup):
+                hit("review.V3")
+
+    def review_frees(self, tickets: list) -> None:
+        """A FREE accepted while an allocation accepted a few cycles before it is still inside."""
+        for index, ticket in enumerate(tickets):
+            if not is_ok(ticket, FREE):
+                continue
+            cycle, order = ticket.accept_cycle, ticket.request.order
+            window = [t for t in reversed(tickets[max(0, index - 16) : index]) if cycle - t.accept_cycle <= 12]
+            batch = next((t for t in window if is_ok(t, BATCH, order) and t.request.count == BATCH_MAX and answered_after(t, cycle)), None)
+            alloc = batch and next((t for t in window if t.sequence < batch.sequence and is_ok(t, ALLOC, order)), None)
+            if alloc and any(t.sequence < alloc.sequence and into_bitmap(t, order) for t in window):
+                hit("review.U1")
+            for alloc in window:
+                if alloc.request.op not in (ALLOC, BATCH) or not is_ok(alloc) or not answered_after(alloc, cycle):
+                    continue
+                if any(
+                    t.sequence < alloc.sequence and t.stream == alloc.stream and t.alone and alloc.present_cycle == t.accept_cycle + 1
+                    and pushes_out(t, alloc.request.order)
+                    for t in window
+                ):
+                    hit("review.V4")
+
+    def review_lone(self, tickets: list) -> None:
+        """Requests that follow each other on a stream with no other stream
+        valid. A request presented in the cycle after an acceptance of its
+        stream is the one that a repeat grant would take."""
+        streams: dict[int, list] = {}
+        for ticket in tickets:
+            streams.setdefault(ticket.stream, []).append(ticket)
+        for own in streams.values():
+            for first, second in zip(own, own[1:]):
+                close = first.alone and second.present_cycle == first.accept_cycle + 1
+                order = first.request.order
+                if close and second.request.op in (ALLOC, BATCH) and is_ok(second, order=order):
+                    if pushes_out(first, order) and first.facts["free"] >= QUEUE_DEPTH + 3:
+                        hit("review.W1")
+                    if second.request.op == BATCH and second.request.count == BATCH_MAX and takes_queued_buddy(first, order):
+                        hit("review.W5")
+            for first, repeat, behind in zip(own, own[1:], own[2:]):
+                if not (is_ok(repeat, BATCH) and is_ok(behind, BATCH, repeat.request.order) and repeat.alone and behind.alone):
+                    continue
+                if repeat.accept_cycle == first.accept_cycle + 1 and behind.present_cycle == repeat.accept_cycle + 1:
+                    if repeat.request.count + behind.request.count >= BATCH_MAX:
+                        hit("review.U4")
+
+    def review_flood(self, tickets: list) -> None:
+        """Allocations presented while six other streams present checked FREEs in every cycle."""
+        if self.streams < 7:
+            return
+        spans: dict[int, list[list[int]]] = {}
+        for ticket in tickets:
+            if ticket.request.op != FREE or int(ticket.expected_status) not in CHECKED:
+                continue
+            own = spans.setdefault(ticket.stream, [])
+            if own and ticket.present_cycle <= own[-1][1] + 1:
+                own[-1][1] = max(own[-1][1], ticket.accept_cycle)
+            else:
+                own.append([ticket.present_cycle, ticket.accept_cycle])
+        starts = {stream: [span[0] for span in own] for stream, own in spans.items()}
+        for ticket in tickets:
+            if ticket.request.op not in (ALLOC, BATCH) or ticket.accept_cycle - ticket.present_cycle < 4:
+                continue
+            covering = 0
+            for stream, own in spans.items():
+                place = bisect.bisect_right(starts[stream], ticket.present_cycle) - 1
+                if stream != ticket.stream and place >= 0 and own[place][1] >= ticket.accept_cycle:
+                    covering += 1
+            if covering >= 6:
+                hit("review.U2")
+
+    def review_holds(self, tickets: list) -> None:
+        """FREEs of other streams let through while an allocation is held at the port."""
+        cycles = [t.accept_cycle for t in tickets]
+        for ticket in tickets:
+            order = ticket.request.order
+            if ticket.request.op not in (ALLOC, BATCH) or order > self.max_order - 2 or ticket.port_hold < 8:
+                continue
+            start = bisect.bisect_left(cycles, ticket.present_cycle + 3)
+            end = bisect.bisect_left(cycles, ticket.accept_cycle)
+            frees = [
+                t
+                for t in tickets[start:end]
+                if t.request.op == FREE and t.stream != ticket.stream and int(t.expected_status) in CHECKED and order <= t.request.order <= self.max_order - 2
+            ]
+            if len(frees) >= 2:
+                hit("review.W4")
+
+    def review_reinits(self, tickets: list, reinits: list[int]) -> None:
+        cycles = [t.accept_cycle for t in tickets]
+        allocations = [t for t in tickets if t.request.op in (ALLOC, BATCH)]
+        for write in reinits:
+            spanning = [t for t in allocations if t.present_cycle <= write < t.accept_cycle]
+            taken = [t for t in allocations if t.accept_cycle == write]
+            if any(a.stream != b.stream for a in taken for b in spanning):
+                hit("review.U7")
+
+            presenting = {t.stream for t in tickets if t.request.op == FREE and t.present_cycle <= write <= t.accept_cycle}
+            for ticket in spanning:
+                others = set(range(self.streams)) - {ticket.stream}
+                if others and ticket.present_cycle == write - 1 and others <= presenting:
+                    hit("review.W2")
+
+            after = bisect.bisect_right(cycles, write)
+            if after == len(tickets):
+                continue
+            resumed = tickets[after].accept_cycle
+            for ticket in spanning:
+                if ticket.request.order > self.max_order - 2:
+                    continue
+                for free in tickets[after:]:
+                    if free.accept_cycle > min(resumed + 2, ticket.accept_cycle - 1):
+                        break
+                    if free.request.op == FREE and free.stream != ticket.stream and int(free.expected_status) in CHECKED:
+                        if free.request.order <= self.max_order - 2:
+                            hit("review.W6")
+
+
+def is_ok(ticket, op: Optional[int] = None, order: Optional[int] = None) -> bool:
+    request = ticket.request
+    return int(ticket.expected_status) == OK and (op is None or request.op == op) and (order is None or request.order == order)
+
+
+def answered_after(ticket, cycle: int) -> bool:
+    """True when the response first shows valid after the cycle."""
+    return ticket.response_cycle is not None and ticket.response_cycle > cycle
+
+
+def into_bitmap(ticket, order: int) -> bool:
+    """A FREE with a live buddy above the 16 lowest free blocks, so its block goes to the bitmap."""
+    facts = ticket.facts
+    return is_ok(ticket, FREE, order) and not facts["buddy_free"] and facts.get("rank", 0) >= QUEUE_DEPTH
+
+
+def pushes_out(ticket, order: int) -> bool:
+    """A FREE with a live buddy below the last of 16 or more free blocks, so the queue's last block goes to the bitmap."""
+    facts = ticket.facts
+    return is_ok(ticket, FREE, order) and not facts["buddy_free"] and facts.get("rank", QUEUE_DEPTH) < QUEUE_DEPTH
+
+
+def takes_queued_buddy(ticket, order: int) -> bool:
+    """A FREE whose buddy is one of the 16 lowest free blocks of an order with more than 16."""
+    facts = ticket.facts
+    return is_ok(ticket, FREE, order) and facts["buddy_free"] and facts["free"] > QUEUE_DEPTH and facts["buddy_rank"] < QUEUE_DEPTH
 
 
 # Check over builds

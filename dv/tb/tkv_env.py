@@ -212,6 +212,10 @@ class Ticket:
     own_held_cycles: list[int] = field(default_factory=list)
     # Other streams valid in the first cycle, when i_req_valid rose there
     rose_among: int = 0
+    # No other stream valid in the acceptance cycle or the one before, and
+    # the model facts that the cover points took before the request
+    alone: bool = False
+    facts: dict = field(default_factory=dict)
 
     @property
     def own_held(self) -> int:
@@ -355,6 +359,7 @@ class Scoreboard:
             raise TestbenchError(f"model invariant broken after {request.describe()} at cycle {cycle}: {error}")
         ticket.accept_cycle = cycle
         ticket.sequence = self.sequence
+        ticket.facts = facts
         ticket.expected_status = Status(status)
         ticket.expected_pages = list(pages)
         if self.trace:
@@ -514,7 +519,11 @@ class Env:
         # Tickets in the engine at the last reset, and the cycles of REINIT writes
         self.reset_in_flight: list[tuple[int, list[Ticket]]] = []
         self.reset_presenting = False
+        self.reset_edges = 0
         self.reinits: list[int] = []
+        # Setup cycles of STATUS reads that fall in the cycle after an acceptance
+        self.status_setups: list[int] = []
+        self.cover_from: dict[str, int] = {}
         self.last_accept: list[int] = [-1] * self.streams
         # Fairness of holds, per stream with a waiting ALLOC or BATCH: the
         # cycle after which acceptances of other streams count, those counted,
@@ -573,6 +582,7 @@ class Env:
             Env.test_name = frame.f_code.co_name
         env = cls(dut, seed, budget, name)
         Env.current = env
+        env.cover_from = dict(tkv_cover.COVERAGE.hits)
         Clock(dut.i_clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
         env._task = cocotb.start_soon(env._run())
         await env.reset()
@@ -593,6 +603,10 @@ class Env:
 
     def _apply_reset(self) -> None:
         if not self.in_reset:
+            decode_errors = (Status.BAD_REQUEST, Status.BAD_RANGE, Status.MISALIGNED)
+            if any(t.accept_cycle == self.cycle and t.expected_status in decode_errors for queue in self.scoreboard.expected for t in queue):
+                tkv_cover.hit("review.V1")
+            self.reset_edges = 0
             self.in_reset = True
             self.reset_edge = self.cycle
             self.dut.i_rst_n.value = 0
@@ -612,6 +626,7 @@ class Env:
             self.valid_log.extend([0, 0, 0])
             for accepts in self.accepts:
                 accepts.clear()
+        self.reset_edges += 1
         self.reset_cycles -= 1
 
     def _release_reset(self) -> None:
@@ -709,6 +724,8 @@ class Env:
             )
             if busy <= figure < done:
                 tkv_cover.hit("review.T13")
+                if self.reset_edges == 1:
+                    tkv_cover.hit("review.V2")
                 return
             miss = (
                 f"STATUS.INIT_BUSY read 1 for cycle {self.init_last_busy} and 0 for cycle {cycle}, so the initialization after "
@@ -744,6 +761,8 @@ class Env:
         )
         if least <= most:
             tkv_cover.hit("review.T13")
+            if low > 0:
+                tkv_cover.hit("review.W3")
             return
         miss = (
             f"STATUS.INIT_BUSY read 1 for cycle {self.init_last_busy} and 0 for cycle {cycle}, so the initialization after "
@@ -942,6 +961,8 @@ class Env:
             if int(dut.i_psel.value) and int(dut.i_penable.value) and not int(dut.i_pwrite.value):
                 if int(dut.i_paddr.value) == ADDR_STATUS:
                     self._note_status(self.cycle - 1, int(dut.o_prdata.value))
+                    if max(self.last_accept) == self.cycle - 2:
+                        self.status_setups.append(self.cycle - 1)
 
             # Responses held back by their streams
             held_back = rsp_valid & ~ready
@@ -950,6 +971,8 @@ class Env:
                     tkv_cover.hit(f"held_response.{s}")
                     if presented[s] is not None:
                         presented[s].own_held_cycles.append(self.cycle)
+                        if valid == 1 << s and len(self.scoreboard.expected[s]) >= build.rsp_slots:
+                            tkv_cover.hit("review.U3")
 
             # Fairness windows
             # A window opens in the first cycle of an ALLOC or BATCH. Cycles with
@@ -982,6 +1005,7 @@ class Env:
                         if other != s and waiting is not None and waiting.request.op in ALLOCATING and held_back >> other & 1:
                             tkv_cover.hit("review.T11")
                 self._check_port(s, presented[s])
+                presented[s].alone = not ((self.valid_log[-1] | self.valid_log[-2]) & ~(1 << s))
                 self.last_accept[s] = self.cycle
                 self.accepts[s].append(self.cycle)
                 self._note_fairness(s, presented[s], held_back)
@@ -1373,9 +1397,12 @@ class Env:
         await self.settle()
         self.report()
         self.raise_error()
+        self.cover.review(self.scoreboard.history, self.reinits, self.status_setups)
         self._cover_reinits()
         self._cover_contention()
         tkv_cover.save(self.name)
+        rows = [name for name, hits in tkv_cover.COVERAGE.hits.items() if name.startswith("review.") and hits > self.cover_from.get(name, 0)]
+        self.dut._log.info("review cover points hit by %s: %s", self.test_name, " ".join(rows) if rows else "none")
         self.measure_latencies()
         self.check_figures()
         if self.init_misses:
