@@ -51,7 +51,7 @@ bound that the runs of the chain, mid and default builds saw.
 ``dv/tb/tkv_cover.py`` counts the cover points of the test plan: every
 operation, order and status at the port, batch counts 1 to 16, a batch
 refused after a partial find, each corner case of the requirements, one
-point for each row of the first three reviews of ``design_review.rst``,
+point for each row of ``design_review.rst``,
 the start of the issue unit's walker bubble (read through a probe of
 ``bubble_r``, which no test reaches), contention of 1 to NUM_STREAMS
 requests in flight from the interval-overlap statistic of *Development of
@@ -60,6 +60,19 @@ Section 3, a response held back on each stream, and a reset or REINIT with a
 request inside at every age up to the longest latency seen. A point that no
 build hits fails ``make coverage`` unless it is listed in the file's
 known-issue table with its reason.
+
+The points of rows U1 to W9 are taken from the ports, the STATUS reads and
+the model only. Most of them are found when the test finishes, once every
+response time is known. Row V4, for example, is hit when a lone stream's
+FREE with a live buddy lands among the 16 lowest free blocks of an order
+that has 16 or more, an allocation of that order is presented in the next
+cycle, and a FREE is
+accepted while that allocation is still unanswered. The queue is taken to
+be the 16 lowest free blocks of the model, which is what it holds once the
+walker has caught up, so such a point shows the situation that the test
+builds and not the state inside. Rows U5, U6, W7, W8 and W9 have no
+situation at the ports and are listed as never hit. Each test logs the
+review points that it hit.
 
 Code coverage
 -------------
