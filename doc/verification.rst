@@ -61,17 +61,18 @@ request inside at every age up to the longest latency seen. A point that no
 build hits fails ``make coverage`` unless it is listed in the file's
 known-issue table with its reason.
 
-The points of rows U1 to W9 are taken from the ports, the STATUS reads and
-the model only. Most of them are found when the test finishes, once every
-response time is known. Row V4, for example, is hit when a lone stream's
-FREE with a live buddy lands among the 16 lowest free blocks of an order
-that has 16 or more, an allocation of that order is presented in the next
-cycle, and a FREE is
-accepted while that allocation is still unanswered. The queue is taken to
-be the 16 lowest free blocks of the model, which is what it holds once the
-walker has caught up, so such a point shows the situation that the test
-builds and not the state inside. Rows U5, U6, W7, W8 and W9 have no
-situation at the ports and are listed as never hit. Each test logs the
+The points of rows U1 to W9 are taken from the request ports, the STATUS
+reads and the model only, and most of them are found when the test
+finishes, once every response time is known. Row V4, for example, is hit
+when a lone stream's FREE with a live buddy lands among the 16 lowest free
+blocks of an order that has 16 or more, an allocation of that order is
+presented in the next cycle, and a FREE is accepted while that allocation
+is still unanswered. The queue is taken to be the 16 lowest free blocks of
+the model, which it holds once the walker has caught up, so such a point
+shows the situation that the test builds and not the state inside. A hold
+at the port looks the same whatever the request waits for, so W4 is also
+hit by random traffic. Rows U5, U6, W7, W8 and W9 have no situation at the
+ports and are listed as never hit. Every test that reaches its end logs the
 review points that it hit.
 
 Code coverage
