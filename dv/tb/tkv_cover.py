@@ -127,7 +127,7 @@ KNOWN_UNHIT = {
     "review.U6": "the room that the issue unit shows for a waiting plan is not seen at the ports, stocked_is_exact checks it in "
     "every simulation and no top-level test is named",
     "review.W7": "a naming finding with no simulation situation",
-    "review.W8": "a missing assertion, and the grant during a stopped acceptance that it would state never happens",
+    "review.W8": "an assertion finding, and a_stopped_grants_nothing in tkv_frontend checks in every test that the grant it rules out never happens",
     "review.W9": "a unit bench connection and a comment, with no top-level situation, fifo_random in the bank RAM unit test covers it",
     "walker.bubble": "the bubble starts on the fifth early read of a free that probes a map the turn owner waits for, "
     "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then",
