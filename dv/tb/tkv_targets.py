@@ -141,11 +141,11 @@ KNOWN_MISSES: list[KnownMiss] = [
 ]
 
 # The one-stream corners of make -C dv sweep miss for the same reason, with
-# the worst values of their 2^12 and 2^16-page builds. test_random_mixed
+# the worst values of their builds from 2^12 to 2^20 pages. test_random_mixed
 # meets the bound at 2^12 pages with MAX_ORDER 10.
 SWEEP_ONE_STREAM = (
-    ("test_random_mixed", "2.008 to 2.034 cycles per request at 2^12 and 2^16 pages"),
-    ("test_lone_stream_back_to_back", "2.874 to 2.884 cycles per request at 2^12 and 2^16 pages"),
+    ("test_random_mixed", "2.008 to 2.076 cycles per request at 2^12 to 2^20 pages"),
+    ("test_lone_stream_back_to_back", "2.874 to 2.884 cycles per request at 2^12 to 2^20 pages"),
 )
 SWEEP_ONE_STREAM_MET = {("test_random_mixed", "sweep_p12_o10_s1")}
 for _build in BUILDS.values():
