@@ -643,7 +643,11 @@ Findings of the tests
        16. At 2^20 pages the batch takes 24 cycles against the bound of 20.
      - High
      - No fix yet. Neither the stocked flag nor the FREE's claim counts
-       the pushed-out block, as in row W1, and the change of row W5 that
-       touched the same rule broke the delay bound.
+       the pushed-out block, as in row W1. A limit that holds an
+       allocation at a stocked order while FREEs in flight can push a
+       block out (17 less the claims) closed this case on the small, chain
+       and mid builds, but two random tests of the chain build then gave a
+       free latency of 17 against 16 (``test_reset_at_every_age``,
+       ``test_batch_not_starved``), so it was not taken.
      - ``test_free_behind_spilled_refill`` on the small, chain and mid
        builds, as a listed miss
