@@ -77,6 +77,7 @@ REVIEW_ROWS = {
     "W7": ("not applicable", "a naming finding"),
     "W8": ("assertion a_stopped_grants_nothing", "an assertion finding, whose assertion runs in every test"),
     "W9": ("bank RAM unit test fifo_random", "a unit bench connection and a comment"),
+    "W10": ("test_free_behind_spilled_refill", "a BATCH of 16 accepted while a FREE that pushes a queued block out and a FREE that merges with a queued block of its order are in flight"),
 }
 
 
@@ -409,6 +410,7 @@ class PortCover:
     def review(self, history, reinits: list[int], status_setups: list[int]) -> None:
         tickets = sorted((t for t in history if t.accept_cycle is not None), key=lambda t: t.sequence)
         self.review_frees(tickets)
+        self.review_spill(tickets)
         self.review_lone(tickets)
         self.review_flood(tickets)
         self.review_holds(tickets)
@@ -439,6 +441,19 @@ class PortCover:
                     for t in window
                 ):
                     hit("review.V4")
+
+    def review_spill(self, tickets: list) -> None:
+        """A BATCH of 16 accepted while a FREE that pushes a queued block out
+        and a FREE that merges with a queued block of its order are both
+        still unanswered."""
+        for index, batch in enumerate(tickets):
+            if not (is_ok(batch, BATCH) and batch.request.count == BATCH_MAX):
+                continue
+            cycle, order = batch.accept_cycle, batch.request.order
+            window = [t for t in tickets[max(0, index - 16) : index] if answered_after(t, cycle)]
+            merging = any(is_ok(t, FREE, order) and t.facts["buddy_free"] and t.facts.get("buddy_rank", QUEUE_DEPTH) < QUEUE_DEPTH for t in window)
+            if merging and any(pushes_out(t, order) for t in window):
+                hit("review.W10")
 
     def review_lone(self, tickets: list) -> None:
         """Requests that follow each other on a stream with no other stream
