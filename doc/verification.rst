@@ -367,9 +367,9 @@ with more than 8,192 top-order blocks runs only the tests that never drain
 the pool, and the 2^20-page builds with MAX_ORDER 4 run ``test_random_mixed``
 alone, because every reset builds 131,072 blocks and takes
 129 + 2 * 131,072 + 17 = 262,290 cycles. The sweep runs outside CI
-(``make -C dv -k -j2 sweep COMPILE_JOBS=1``). On two cores it took about 90
-minutes on the RTL of 9e32c03. On the current RTL the nine 2^20-page corners
-have not run to their end (see the known issues in the README).
+(``make -C dv -k -j3 sweep COMPILE_JOBS=1``). On the RTL of e31c227 every
+corner passed, in about 2 hours 12 minutes on three jobs of a machine shared
+with two layouts. A 2^20-page corner takes 19 to 41 minutes of that.
 
 Synthesis and layout
 --------------------

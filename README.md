@@ -100,12 +100,13 @@ with an empty HOME, on this 8-core machine with no other run beside it.
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and the C header through the C compiler |
 | `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | Line and branch coverage of every unit over the runs of `make test`, then the cover points of the test plan |
+| `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
 | `make formal` | Ten SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
 | `make mutants` | Thirty deliberate one-line faults, each on its own copy of the RTL against the test that must catch it |
 | `make synth-pnr`, `make synth-default` | Synthesis and timing on ASAP7 at 2^14 pages and at full size, outside CI (`synth-hier-pnr` for the per-unit table, `synth-unit-<module>` for one unit) |
 | `make synth-resized-pnr`, `make synth-resized-default` | The same builds timed after global placement and the flow's resizer, with the macros placed in columns by `syn/macro_place.tcl`, outside CI |
-| `make pnr` | Place and route at 2^14 pages, one run a unit, and the table of their figures (`pnr-<unit>`, `pnr-table`), outside CI |
+| `make synth-placed-pnr`, `make synth-placed-default` | The same builds placed, repaired by the flow's post-placement timing repair and timed, outside CI (`PLACED_CORES` sets the cores) |
+| `make pnr` | Place and route at 2^14 pages, one run a unit (`pnr-<unit>`, `PNR_CORES` sets the cores), and the table of their figures (`pnr-table`), which fails when a unit misses a target, outside CI |
 | `make gls` | The small build synthesized by the flow and one top-level test on its netlist in Icarus, outside CI |
 | `make -C dv sweep` | The 27 corners of the parameter ranges, outside CI (`make -C dv -k -j2 sweep COMPILE_JOBS=1`, then `make -C dv sweep-targets`) |
 
@@ -180,10 +181,11 @@ unsized gates and are kept as a second figure.
 | 2^20 pages, before placement (`make synth-default`) | 327,545 | 520 (513 fakeregfile_128x64, 7 fakeregfile_64x64) | 181,782 | 30,451 | +26.6 | +540.9 | +962.6 |
 | 2^20 pages, after the resizer (`make synth-resized-default`) | 430,303 placed | 520 | 181,782 | 30,451 | -2,863.4 | -3,681.4 | +168.6 |
 
-The placed and repaired runs used two cores each on a machine shared with
-other runs (60 to 88 minutes each). The second attempt's RTL differs from
-this commit's only in assertions, comments and the valid term of the front
-end's repeat grant. Its two failing register endpoints end at the busy-soon
+The placed and repaired runs used two cores each (`PLACED_CORES=2`) on a
+machine shared with other runs (60 to 88 minutes each). The second
+attempt's RTL predates the arbiter's restore, the frozen wait bits, the
+fairness stall term and the per-map reset and clear copies (review rows W2
+and W6). Its two failing register endpoints end at the busy-soon
 flag of the order-0 free map, from its queue count (41 cells), and the
 failing input path runs from `i_req_page` into the front end's idle
 register. Before the rework the same run failed 34 endpoints, led by the
@@ -199,7 +201,9 @@ full-size count includes 33,280 tie cells on the macros' write masks. Both
 builds meet 533 MHz before placement. At 2^14 pages the placed and repaired
 design misses it by 2.7 ps (see the known issues).
 
-Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC):
+Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC).
+These ran on the RTL before the rework for placed timing (the front end's
+on e1f45fd) and have not been repeated on this commit's RTL.
 
 | Unit | Size | Cells | WNS reg to reg | WNS input to reg | WNS reg to output | WNS input to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -212,8 +216,9 @@ Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC):
 | `tkv_free_queue` | 14-bit blocks | 4,676 | +1,267.8 | +900.4 | +896.0 | +480.1 |
 | `tkv_free_pending` | 14-bit blocks | 1,666 | +1,257.3 | +881.5 | +799.6 | +423.8 |
 
-Code coverage (`make coverage`, merged over the eight builds of `make test`)
-is at or above the bound of 90% in every unit.
+Code coverage (`make coverage`, merged over the top-level runs of the eight
+builds of `make test`, inside `.ci/run` on {CI_COMMIT}) is at or above the
+bound of 90% in every unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
@@ -233,7 +238,7 @@ Formal proofs (`make formal`, one core a proof):
 | `tkv_free_queue` | Sorted without duplicates, and no operation loses or creates a block | full, 2-step induction |
 | `tkv_rsp_slots` | Responses leave oldest first with exactly what was written | bounded, 10 steps |
 | `tkv_order_table` | A check passes exactly when its block is live, and a failed check changes nothing | bounded, 10 steps |
-| `tkv_frontend` (`frontend_order`) | Responses leave oldest first per stream with exactly their answer, slots are written once, and the issue queue keeps acceptance order | full, 4-step induction |
+| `tkv_frontend` (`frontend_order`) | Responses leave oldest first per stream with exactly their answer, slots are written once, the issue queue keeps acceptance order, and nothing is granted or accepted while acceptance is stopped | full, 4-step induction |
 | `tkv_frontend` (`frontend_claim`) | Every claim count equals the claims of the requests that hold it, so it never wraps | full, 3-step induction, one stream |
 | `tkv_frontend` (`frontend_fair`) | The allocation turn passes at most NUM_STREAMS-1 others, across a REINIT too | bounded, 20 steps |
 | `tkv_issue` | Once what it waits for has cleared, an allocation in the slot fires within 3 cycles and a free within 4 | full, induction |
@@ -248,8 +253,8 @@ free block in the queues (see the known issues).
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
 are killed, 14 by unit tests and 15 by one top-level test each on the small
-or chain build (`make mutants` on the mutants branch before its merge, 29
-killed and 1 waived). The five rows whose lines the rework for placed timing
+or chain build (`make mutants` inside `.ci/run` on {CI_COMMIT}, 29 killed
+and 1 waived). The five rows whose lines the rework for placed timing
 rewrote were drawn again with `shuf`, as the table's header records, and
 four of them are killed by an RTL assertion rather than by a check of the
 test itself. One data fault is waived with its reason in the table: a
@@ -260,27 +265,30 @@ the spare queue entries is accepted in the cycle after its valid rises.
 Place and route (`make pnr`) runs unit by unit at 2^14 pages. The whole
 2^14-page build is synthesized and placed for timing but not routed, because
 it is about five times the 40,000 cells that the flow takes in one run.
-Figures of the units that have finished (`make pnr-table`):
+Figures of the units that have finished (`make pnr-table`, two cores a run,
+`PNR_CORES=2`, except where named). Slack is in ps, and every TNS not given is
+zero.
 
-| Unit | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tkv_init` (`make pnr-tkv_init`) | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
-| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
-| `tkv_issue` (`make pnr-tkv_issue`) | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
-| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros) | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
-| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
-| `tkv_regs` (`make pnr-tkv_regs`) | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
-| `tkv_split_engine` (`make pnr-tkv_split_engine`) | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
-
-Slack is in ps, and every TNS not given is zero. Every row is on this
-commit's RTL of its unit. The order-0 free map misses
-setup at WC by 41.2 ps on one path, from `i_clear` (a port, with a quarter
-of the period of input delay) into its busy-soon flag. In `tkv_top` that
-input comes from a register copy of the initializer's clear, so the path
-there has the whole period. The split engine's run took 2.9 hours on two
-cores and the order-0 free map's 2.5 hours, most of it in the detailed
-router, on a machine shared with other runs. The front end and the order table have no
-finished layout (see the known issues).
+| Unit | RTL | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tkv_init` (`make pnr-tkv_init`) | this commit's | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
+| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | this commit's | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
+| `tkv_issue` (`make pnr-tkv_issue`) | this commit's | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
+| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
+| `tkv_regs` (`make pnr-tkv_regs`) | this commit's | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
+| `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
+| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros), first attempt | this commit's | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
+{FM0_ROW}{OT_ROW}
+The order-0 free map misses setup at WC on its path from `i_clear` (a port,
+with a quarter of the period of input delay) through the pending buffer's
+fill level into its busy-soon flag. In `tkv_top` that input is a register
+copy of the initializer's clear. The second attempt adds
+`SETUP_SLACK_MARGIN=100` to the repairs before routing (`PNR_ARGS_tkv_free_map_0`
+in the Makefile, three cores). {FM0_TEXT} The front end has no finished
+layout. Its second attempt (three cores) was stopped in the detailed router to
+free memory after 70 minutes there, with 9,334 violations left in the
+router's second pass, and its global route had met timing (+1.4 ps setup and
++36.5 ps hold at WC). {OT_TEXT}
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -291,195 +299,121 @@ figure. This was read in OpenSTA's corner mapping and seen with
 synthesis.
 
 The gate-level run (`make gls`) synthesizes the small build (96,322 cells,
-six fakeregfile_64x64, on the RTL of ca1d118, which is this commit's RTL),
-checks that its 65 reset and clear copies are flops of their own, and passes
-`test_alloc_every_order` in Icarus against the reference model, started from
-X, with every control output known in reset and in the first cycle after it.
-The netlist is the synthesized one, not a routed one.
+six fakeregfile_64x64, on the RTL of ca1d118), checks that its 65 reset and
+clear copies are flops of their own, and passes `test_alloc_every_order` in
+Icarus against the reference model, started from X, with every control
+output known in reset and in the first cycle after it. The netlist is the
+synthesized one, not a routed one. Since ca1d118 the front end has taken back
+its repeat change and freezes its wait bits, the top's copy bits have new
+names and the front end has a new assertion. The run has not been repeated
+on this RTL.
+
+The parameter sweep (`make -C dv -k -j3 sweep COMPILE_JOBS=1`, then
+`make -C dv sweep-targets`) passed every test in all 27 corners on the RTL
+of e31c227, which differs from this commit's RTL in the front end's new
+assertion and the top's copy-bit names only. Its only misses are the listed
+one-stream throughput misses. The worst figures are 16 of 20 cycles for an
+allocation, 14 of 20 for a batch behind a batch, 3 of 4 for the delay of an
+allocation by a free and 16 of 16 for a free (`test_lone_stream_back_to_back`
+at MAX_ORDER 4 and 2^12 and 2^16 pages). The 2^20-page corners with
+MAX_ORDER 4 and 7 run only `test_random_mixed` and three or four tests, so
+they never drain the pool or measure the delay of an allocation by a free.
+The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 
 ## Release
 
-This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed,
-because the front end and the order table have no finished layout, the
-order-0 free map's layout misses setup by 41.2 ps, the nine 2^20-page
-corners of the parameter sweep have not run on the final RTL, and the placed
-design misses 533 MHz by 2.7 ps at 2^14 pages and has not been placed at
-full size (see the known issues). No data corruption or hang is known. What was run
-for each figure is named beside it above.
+This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
+The three companion blocks of the requirements are not built, the front end,
+the order table and the order-0 free map have no clean layout, the placed
+design misses 533 MHz, and a batch behind a spilled queue misses its
+latency bound (review row W10). No data corruption or hang is known. What was run for each figure is named beside it above.
 
 ## Known issues
 
-- 533 MHz is not met once the design is placed. After the rework for
-  placed timing (registered busy, idle and reset, the early read decided in
-  IS-2, the plan refresh copies and the refill register) and two
-  whole-design attempts at the placed clock, this is a listed miss. The best
-  figure at 2^14 pages is -2.7 ps between registers (2 failing endpoints,
-  TNS -3.7 ps) and -1.9 ps from the inputs (1 endpoint), placed and
-  repaired by `make synth-placed-pnr` on the RTL of 394840d. The first
-  attempt gave -15.9 ps and +48.7 ps, and the RTL before the rework -20.9
-  and -7.4 ps in the same run. The remaining paths run from a free map's
-  queue count or probe cache through the merge into another map's busy-soon
-  flag, and from the request payload into the front end's idle register. At
-  the full size no placed run has been made on the reworked RTL, and the last
-  figures, on the RTL before the rework and on unsized gates after the
-  resizer, missed by 2,863.4 ps between registers and 3,681.4 ps from the
-  inputs (`make synth-resized-default`), against +26.6 ps before placement
-  (`make synth-default`). `make synth-placed-default` has not been run.
-  Before the rework, after the resizer, the failing paths came in the five
-  families that the rework cut (clear and busy handshake, reset, early read,
-  the slot's allocation valid and the refill), which `doc/architecture.rst`
-  describes.
-- One stream misses the aggregate throughput of one request every two
-  cycles. The port decides every grant from the payload registered a cycle
-  earlier, so a lone stream is accepted at most every other cycle unless a
-  repeat grant is given, and every cycle in which it is held for queue
-  entries or a busy map puts it below the bound. The small build reaches 2.025 cycles per request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`, and the one-stream corners of the sweep 2.008 to 2.034 in `test_random_mixed` (1.660 at MAX_ORDER 10 and 2^12 pages, which meets it) and 2.874 to 2.884 in `test_lone_stream_back_to_back` (its phase that alternates ALLOC and FREE, whose allocations alone take 2.00). The corner at 2^12 pages and MAX_ORDER 4 gave the same 2.884 on the RTL of a4a668d.
-  These are listed misses. Builds with two or more streams meet the bound.
-- Place and route is not complete. Finished, clean layouts on this
-  commit's RTL exist for the initializer, the issue unit, the top-order free
-  map, the coalescing engine, the split engine and the register block. The order-0 free
-  map's first layout on this RTL misses setup at WC by 41.2 ps (TNS -57.4 ps), from
-  its `i_clear` input into `o_busy_soon`. Its layout before the rework was
-  clean (+101.0 ps), and a second attempt on this RTL has not run. The other
-  units, with the figures of their global route at WC (cells, setup and hold
-  WNS in ps, from the flow's metrics):
-  - The front end (38,568 cells, +1.5 and +27.6, on its RTL before the
-    rework) was still in the detailed router at the stop of its first
-    attempt.
-  - The order table (32,539 cells with 6 macros, +3.2 and +10.9) was
-    stopped in the detailed router of its first attempt to free memory.
-- The full parameter sweep has not been run to its end on the final RTL.
-  The nine corners at 2^12 pages passed every test on this commit's RTL
-  (`make -C dv -k test-sweep_p12_...`, then `dv/tb/tkv_results.py` on those
-  builds), and the nine at 2^16 pages on the RTL of 8fc53fa, whose front end
-  left the claim of a FREE out of the repeat test and cleared the owner's
-  wait bits in a rebuild, and whose top had its copies written out. Their
-  only misses are the one-stream throughput misses above, and their worst
-  figures are 16 of 20 cycles for an allocation, 14 of 20 for a batch behind
-  a batch, 3 of 4 for the delay of an allocation by a free and 16 of 16 for
-  a free (`test_lone_stream_back_to_back` at MAX_ORDER 4, at its bound). The
-  nine 2^20-page corners have not run on the reworked RTL: at MAX_ORDER 4
-  every reset builds 131,072 blocks, and two of them ran for 85 minutes on a
-  loaded machine without finishing before they were stopped for the RTL
-  changes. The sweep builds use no reserved range and only the default
-  TAG_W, RSP_SLOTS and NUM_RSV, never run out of space at 2^16 and 2^20
-  pages, and at 2^20 pages with MAX_ORDER 4 and 7 never drain the pool.
-- The top-level ownership proofs are bounded and small (`make
-  formal-top_own`, `make formal-top_own_traffic`). `top_own` covers
-  initialization and one request. `top_own_traffic` covers, from INIT_DONE,
-  an allocation or a batch of up to two blocks and then a free that may
-  overlap it, checked for 25 cycles until the engine is idle. At most two
-  blocks are free per order, so the bitmaps, refill walker, pending buffers
-  and refill registers never hold a block. Frees above page 31, larger
-  batches, a third request, REINIT and APB writes are left out, so hazards
-  between more operations are checked by the `tkv_top` assertions in
-  simulation only. Three requests ran past the ten-minute time-out.
-  The issue unit's free wait bound is four cycles, one more than before the
-  early read moved to IS-2, and its bound of seven reads that no fire
-  follows per allocation is an assertion only, because the induction did
-  not close with it. The fairness proof is bounded at 20
-  steps, the claim proof runs with one stream (at two the induction timed
-  out), and the slot ring and order-table proofs are bounded, the latter
-  reaching neither a full mark buffer nor a check right behind a check that
-  cleared a RAM bit.
-- Cover points of the test plan that are never hit at the top level are
-  listed in `dv/tb/tkv_cover.py`: the area and documentation findings R8 and
-  T12, which have no simulation situation, the races T1, T4, T5 and T6,
-  which only the unit tests can place, and resets at 18 cycles or more after
-  an acceptance, because no request in `make test` is answered later than
-  19 cycles after it, and the start of the walker bubble (see below).
-- The rows of `doc/design_review.rst` have cover points for the first three
-  reviews only (R, S and T). Rows U1 to U5, V1 to V4 and W1 to W9 are
-  covered by the tests named in their rows, with no cover point that shows
-  their situation was reached.
-- One of the thirty mutants, d02, is waived rather than killed. It changes
-  a reset value that is never read, a reason from reading the RTL, not from
-  a proof.
-- No top-level test fails with the walker bubble removed, and no test starts
-  it. Its two tests run on the chain build only. On mid,
-  `test_refill_behind_early_frees` finds reserved pages in the half of the
-  pool that its frees use and `test_refill_wait_grows` has no layout for
-  the build, and both log that they did not run. The bubble starts on the fifth early read, within one hold, of a FREE
-  that probes an order at which the allocation holding the turn waits. The
-  front end stops granting such FREEs in the cycle after the order joins the
-  wait, so each order that joins lets through only the FREE granted in that
-  cycle, or the five operations past the port when the engine is stalled.
-  `test_refill_behind_early_frees` sees one such read and
-  `test_refill_wait_grows`, in which orders 1 and 2 join the wait of a batch
-  at order 0, sees two (`make -C dv test-chain`). Five would need a stall
-  that leaves five unread FREEs past the port as an order joins, or five
-  orders joining one hold, which needs MAX_ORDER 6 or more. Neither was
-  built. A copy without the bubble passed both tests,
-  `test_refill_under_frees`, `test_batch_not_starved` and
-  `test_free_behind_refill_wait` on the chain build with the same figures.
-  The bubble stays as a backup of the port hold, and its cover point
-  `walker.bubble` is listed as never hit in `dv/tb/tkv_cover.py`.
-- A FREE in flight whose insert pushes the last entry of a full, stocked
-  queue out to the bitmap leaves that order one block short, which neither
-  a stocked order nor the FREE's claim accounts for. A lone request accepted
-  then waits inside for the walker (12 to 13 cycles instead of 5 to 7 in
-  `test_lone_batch_behind_free_insert` on the small build, one more than
-  before the refill register), within its bound. A FREE queued right behind
-  such an allocation has its latency. `test_free_behind_refill_wait` checks
-  that case against the free bound on the small and chain builds, but its
-  allocations waited at most 8 cycles, so it does not reach the 12 to 13
-  cycles of the test above, and at MAX_ORDER 4 the free bound is 16. In one
-  of the six variants of that test with F0 below the queue, with the queue
-  full and three more blocks in the bitmap, the allocation is not accepted
-  on the repeat grant that the interface's rule for a lone stream gives it,
-  because the front end counts the claim of the FREE in acceptance. The test
-  lists this as a known miss. Leaving that claim out gave the repeat, but a
-  merging FREE then delayed a batch taken on the repeat by 7 to 11 cycles
-  (15 cycles at 2^16 pages and 16 at 2^20 against 7 to 8 otherwise, in the
-  merging variants of `test_free_behind_refill_wait` on `sweep_p16_o4_s1`
-  and `sweep_p20_o7_s1`), past the 4 cycles that a free may delay an
-  allocation, so the change was taken back.
-- A grant dropped by a CTRL.REINIT write now takes the arbiter's pointer
-  back as well as the turn pointer, and the turn owner's wait bits are
-  frozen while acceptance is stopped. `test_reinit_turn_among_free_flood`
-  checks the hold of an allocation whose grant the write dropped among FREEs
-  of every other stream (2 of 10 cycles on chain, 8 before the fix), and
-  `test_reinit_turn_fairness` checks fairness and `H` across REINIT writes
-  on the small, chain and mid builds. No test looks at the frozen wait bits
-  on their own.
-- The idle wait `W` of a REINIT cannot be seen at the ports, so the
-  testbench bounds it from the responses. The check is exact on an engine
-  that was idle before the write. Under traffic it allows about 200 cycles
-  of drain above the lower bound, where at most 11 were seen.
-- `make coverage` measures lines and branches only. Verilator has no point
-  in a continuous assignment without `?:`, and the `if` arms that return from
-  a function are not counted at all.
-- `i_pprot` is always driven 0, and the delay of an allocation by a FREE is
-  measured only by `test_full_pool_free_then_alloc`.
-- The interface gives the refill time for one free block in every level-1
-  word at 2^20 pages only, so `H` for that layout is checked on the default
-  build alone (`test_batch_scattered`). Below 2^17 pages a pool has fewer
-  than 32 level-1 words, too few for two batches of 16. `H` is loose: the
-  holds seen are 26 to 43 cycles against bounds of 209 to 254, mostly from
-  the order-table term.
-- The time from `i_req_valid` to the response has a bound only for a request
-  that holds the allocation turn from its first valid cycle, `H` plus 20
-  cycles. Other requests also wait for the turns of other streams, and their
-  time is measured without a bound.
-- The mark buffer cuts saved no area: 21,727 cells against 21,375 before,
-  with one entry fewer (`make synth-unit-tkv_mark_buffer`).
+Each item gives what is missing or missed and why.
+
+- The companion blocks (a KV block-table translation unit with its own TLB,
+  a reference-count and copy-on-write engine, a page-migration DMA) are not
+  built. This repository holds the allocator alone so far.
+- 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
+  the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
+  two attempts. The paths end at a free map's busy-soon flag and the front
+  end's idle register. The full size has not been placed on the reworked RTL
+  (`make synth-placed-default` not run).
+{LAYOUT_ITEMS}
+- A BATCH of 16 accepted behind a FREE that pushes the last block of a full,
+  stocked queue to the bitmap and a FREE that merges with a queued block of
+  that order waits inside for the walker, because neither the stocked flag
+  nor the claims count the pushed block. It takes 24 of 20 cycles at 2^20
+  pages and 18 to 20 cycles on the smaller builds, and the FREEs behind it
+  take up to 19 of 16 (`test_free_behind_spilled_refill`, listed misses,
+  review row W10). A port limit tried for it cost a free-bound cycle on the
+  chain build and was not taken.
+- One stream alone misses one request every two cycles (2.025 cycles per
+  request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`
+  on the small build, up to 2.884 in the one-stream sweep corners), because
+  the port decides every grant from the payload of the cycle before. These
+  are listed misses. Two or more streams meet the bound.
+- In three variants of `test_free_behind_refill_wait` a lone stream's ALLOC
+  after a FREE into a full queue that does not hold every free block is not
+  taken on the repeat that the interface gives, because the FREE's claim
+  counts in acceptance. Leaving it out broke the 4-cycle delay bound (review
+  row W5). This is a listed miss (rows W1 and V4).
+- The top-level ownership proofs are bounded and small (52 and 26 steps at
+  4,096 pages), and no block in them reaches a bitmap, the walker or a
+  pending buffer, because at most two blocks are free per order.
+- Three properties of the front-end and ownership proofs exist only in their
+  harnesses (decode and queue-entry equality, exact claim counts, the initial
+  pool and reserved pages). Simulation checks them through the reference
+  model, not as RTL assertions.
+- The issue unit's progress proof takes the conditions that the slot waits
+  for from the unit itself, so a wait without cause would not fail it.
+- The fairness proof is bounded at 20 steps, the claim proof runs with one
+  stream (the induction timed out at two), and the slot-ring and order-table
+  proofs are bounded at 10 steps.
+- Cover points that no top-level test can hit are listed in
+  `dv/tb/tkv_cover.py` with their reasons: the area, documentation, naming
+  and assertion findings R8, T12, W7, W8 and W9, the races T1, T4, T5 and T6
+  and the findings U5 and U6 that only unit tests and assertions can place,
+  resets 18 cycles or more after an acceptance, and the walker bubble.
+- The cover points of review rows U1 to W10 see the ports and the model
+  only. They take a free queue to be the model's 16 lowest free blocks, and a
+  hold at the port looks the same whatever the request waits for, so W4 is
+  hit by random traffic too and W6 does not show at which order the turn
+  owner waited.
+- Mutant d02 is waived: it changes a reset value that is never read, which
+  was found by reading the RTL, not by a proof.
+- The walker bubble has never started in a test, and a copy without it
+  passes every test, because the port hold lets through at most two starving
+  reads where the bubble needs five. It stays as a backup of the hold.
+- The idle wait `W` of a REINIT is not visible at the ports. The testbench
+  bounds it from the responses, exactly on an idle engine and with about 200
+  cycles of drain allowance under traffic.
+- doc/interface.rst does not say what a write of RSV_BASE_i or RSV_COUNT_i
+  does while INIT_BUSY reads 1, and no test makes one.
+- `H` is loose (holds of 12 to 43 cycles against bounds of 209 to 640), and
+  the one-block-per-level-1-word layout is checked at 2^14 and 2^20 pages
+  only, because smaller pools have too few level-1 words.
+- The time from `i_req_valid` to the response is bounded only for a request
+  that holds the allocation turn from its first valid cycle (`H` + 20).
+- `i_pprot` is always driven 0, and the delay of an allocation by a free is
+  measured by `test_full_pool_free_then_alloc` and the refill tests only.
+- `make coverage` measures lines and branches only, and Verilator counts no
+  point in a continuous assignment without `?:`.
+- The chain and small builds' free latency is at its bound (16 of 16), behind
+  a batch that waits for a refill.
 - A run of scattered 16-word batches keeps the order table busy for over 120
-  cycles, which holds allocations at the port and costs throughput.
-- An in-flight walker take is dropped by any insert below its word, even one
-  that goes to the queue, and a free that moves into the issue slot while a
-  map it touches is busy is read early only once the map is idle, a cycle
-  later. Both cost cycles only.
-- The chain and small builds' free latency is at its bound, 16 of 16
-  cycles, on the chain build in `test_batch_not_starved` and
-  `test_reset_at_every_age` and on the small build in
-  `test_reset_at_long_ages`. The early read in IS-2 brought it to 15, and the
-  refill register took that cycle back: the worst free waits behind a batch
-  that waits inside for a refill, which the refill register makes one cycle
-  longer.
+  cycles, and an in-flight walker take is dropped by any insert below its
+  word. Both cost cycles only.
+- The mark buffer cut saved no area (21,727 cells against 21,375,
+  `make synth-unit-tkv_mark_buffer`).
+- `tkv_issue` has about 660 lines of logic, past the 600 at which a module is
+  to be split, because its stages share the slot registers.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
-- `dv/Makefile` waives Verilator's UNOPTFLAT warning, raised by a chain
-  through the bits of one vector in `tkv_split_plan`. It costs simulation
-  speed only, and Yosys finds no combinational loop in `make elab`.
-- The front end has no unit testbench. It is covered by the top-level tests
-  and by the formal harness of `dv/formal/tkv_frontend_fv.sv`.
+- `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
+  vector in `tkv_split_plan`. Yosys finds no combinational loop.
+- The front end has no unit testbench. The top-level tests and its formal
+  harness cover it.
+- The unit synthesis table, the full-size synthesis and the gate-level run
+  are on older RTL, named beside each, and have not been repeated.
