@@ -648,6 +648,11 @@ Findings of the tests
        block out (17 less the claims) closed this case on the small, chain
        and mid builds, but two random tests of the chain build then gave a
        free latency of 17 against 16 (``test_reset_at_every_age``,
-       ``test_batch_not_starved``), so it was not taken.
+       ``test_batch_not_starved``), so it was not taken. That cycle comes
+       from a batch admitted by the ordinary room rule while the order-0
+       map was about to be busy with evictions. Holding allocations on the
+       maps' busy-soon flags as well brought both tests to 15 of 16 on the
+       chain build, but that change has not been reviewed or run on every
+       build.
      - ``test_free_behind_spilled_refill`` on the small, chain and mid
        builds, as a listed miss

@@ -92,8 +92,10 @@ a virtual environment and then runs it. The default, small, mid and chain
 builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
-once. `.ci/run` took 23 minutes (1,387 s) on commit 6647837, on a clean clone
-with an empty HOME, on this 8-core machine with no other run beside it.
+once. `.ci/run` passed in 47 minutes on commit dd277e4, on a clean clone
+with an empty HOME, on an 8-core machine that also ran one layout and other
+tests for most of that time. On commit 6647837, with no other run beside it,
+it took 23 minutes.
 
 | Target | What it runs |
 | --- | --- |
@@ -136,7 +138,7 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 ## Measured results
 
 The simulation figures come from one run of `make test` inside `.ci/run`
-on commit 6647837, whose RTL is this commit's, printed by
+on commit dd277e4, whose RTL and testbench are this commit's, printed by
 `make -C dv targets`. Each is the worst value over every
 test of the build that measures it. Latency is counted from the accepting
 clock edge to the first cycle with the response valid. The bounds are those
@@ -145,10 +147,11 @@ of the requirements.
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
 | Allocation latency (cycles) | 20 | 15 | 15 | 11 | 13 | 15 |
-| Batch latency (cycles) | 20 | 11 | 18 | 15 | 15 | 15 |
+| Batch latency (cycles) | 20 | 12 | 20 | 19 | 18 | 15 |
 | Batch right behind a batch (cycles) | 20 | 16 | 13 | 13 | 15 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 16 of 16 | 16 of 16 | 16 of 22 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 19 of 16 (listed) | 17 of 16 (listed) | 16 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
+| Delay of an allocation by a free, `test_free_behind_spilled_refill` (cycles) | 4 | not run | 15 (listed) | 14 (listed) | 13 (listed) | not run |
 | Cycles per accepted request, worst test | 2 | 1.438 | 1.624 | 2.247 (listed) | 1.930 | not judged |
 | Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
 | Allocations of other streams accepted while one waits | NUM_STREAMS-1 | 7 | 3 | 0 | 7 | 2 |
@@ -156,9 +159,12 @@ of the requirements.
 | Hold of the turn, one free block in each of 32 level-1 words, `test_batch_scattered` (cycles) | H | 43 of 249 | not run | not run | not run | not run |
 | Valid to response of a request that holds the turn from its first valid cycle, worst test (cycles) | H + 20 | 41 of 254 | 33 of 249 | 31 of 229 | 39 of 236 | 30 of 236 |
 
-The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
-judged on the default slots only. The xinit, narrow and nopool builds meet
-every bound they measure.
+The worst batch latencies of the mid, small and chain builds and the listed
+free and delay figures all come from `test_free_behind_spilled_refill`
+(review row W10, see the known issues). Without it the small and chain
+builds' worst free latency is 16 of 16. The edge build has RSP_SLOTS 4 and
+the narrow build 1, so throughput is judged on the default slots only. The
+xinit, narrow and nopool builds meet every bound they measure.
 
 Synthesis runs the stock OpenROAD flow on ASAP7 and times the netlist at the
 slow corner, 1,876 ps, with a quarter of the period on every port. Before
@@ -217,12 +223,12 @@ on e1f45fd) and have not been repeated on this commit's RTL.
 | `tkv_free_pending` | 14-bit blocks | 1,666 | +1,257.3 | +881.5 | +799.6 | +423.8 |
 
 Code coverage (`make coverage`, merged over the top-level runs of the eight
-builds of `make test`, inside `.ci/run` on {CI_COMMIT}) is at or above the
+builds of `make test`, inside `.ci/run` on dd277e4) is at or above the
 bound of 90% in every unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `tkv_frontend` | 99.3% (287 of 289) | 98.2% (56 of 57) |
+| `tkv_frontend` | 99.3% (290 of 292) | 98.3% (58 of 59) |
 | `tkv_issue` | 99.7% (372 of 373) | 98.3% (113 of 115) |
 | `tkv_init` | 100.0% (112 of 112) | 92.5% (37 of 40) |
 | every other unit | 100.0% | 100.0% |
@@ -253,7 +259,7 @@ free block in the queues (see the known issues).
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
 are killed, 14 by unit tests and 15 by one top-level test each on the small
-or chain build (`make mutants` inside `.ci/run` on {CI_COMMIT}, 29 killed
+or chain build (`make mutants` inside `.ci/run` on dd277e4, 29 killed
 and 1 waived). The five rows whose lines the rework for placed timing
 rewrote were drawn again with `shuf`, as the table's header records, and
 four of them are killed by an RTL assertion rather than by a check of the
@@ -278,17 +284,25 @@ zero.
 | `tkv_regs` (`make pnr-tkv_regs`) | this commit's | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
 | `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros), first attempt | this commit's | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
-{FM0_ROW}{OT_ROW}
 The order-0 free map misses setup at WC on its path from `i_clear` (a port,
 with a quarter of the period of input delay) through the pending buffer's
 fill level into its busy-soon flag. In `tkv_top` that input is a register
 copy of the initializer's clear. The second attempt adds
 `SETUP_SLACK_MARGIN=100` to the repairs before routing (`PNR_ARGS_tkv_free_map_0`
-in the Makefile, three cores). {FM0_TEXT} The front end has no finished
+in the Makefile, three cores in the router). It was stopped in the detailed
+router after 48 minutes there, to leave the machine to the CI run, with
+2,510 violations after the router's first pass. After global routing it
+missed by 60.1 ps (TNS -93.2 ps), against 72.9 ps at the same stage of the
+first attempt, so the first attempt's -41.2 ps is the best routed figure.
+The front end has no finished
 layout. Its second attempt (three cores) was stopped in the detailed router to
-free memory after 70 minutes there, with 9,334 violations left in the
+free memory after about an hour there, with 9,334 violations left in the
 router's second pass, and its global route had met timing (+1.4 ps setup and
-+36.5 ps hold at WC). {OT_TEXT}
++36.5 ps hold at WC). The order table has no finished layout either. Its
+second attempt (three cores) was stopped in the detailed router after 75
+minutes there, to leave memory for the CI run, with 6,247 violations left
+after the router's first pass, and its global route had met timing (+11.9 ps
+setup and +10.4 ps hold at WC, 31,027 instances).
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -315,8 +329,8 @@ assertion and the top's copy-bit names only. Its only misses are the listed
 one-stream throughput misses. The worst figures are 16 of 20 cycles for an
 allocation, 14 of 20 for a batch behind a batch, 3 of 4 for the delay of an
 allocation by a free and 16 of 16 for a free (`test_lone_stream_back_to_back`
-at MAX_ORDER 4 and 2^12 and 2^16 pages). The 2^20-page corners with
-MAX_ORDER 4 and 7 run only `test_random_mixed` and three or four tests, so
+at MAX_ORDER 4 and 2^12 and 2^16 pages). The 2^20-page corners run
+only `test_random_mixed` at MAX_ORDER 4 and four tests at MAX_ORDER 7, so
 they never drain the pool or measure the delay of an allocation by a free.
 The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 
@@ -326,7 +340,8 @@ This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
 The three companion blocks of the requirements are not built, the front end,
 the order table and the order-0 free map have no clean layout, the placed
 design misses 533 MHz, and a batch behind a spilled queue misses its
-latency bound (review row W10). No data corruption or hang is known. What was run for each figure is named beside it above.
+latency bound (review row W10). No data corruption or hang is known. What
+was run for each figure is named beside it above.
 
 ## Known issues
 
@@ -340,7 +355,12 @@ Each item gives what is missing or missed and why.
   two attempts. The paths end at a free map's busy-soon flag and the front
   end's idle register. The full size has not been placed on the reworked RTL
   (`make synth-placed-default` not run).
-{LAYOUT_ITEMS}
+- Place and route is not complete after two attempts at each open unit. The
+  front end and the order table were stopped in the detailed router both
+  times, and their global routes met timing (+1.4 and +11.9 ps setup at WC).
+  The order-0 free map misses setup at WC, at best by 41.2 ps, on its
+  path from `i_clear` into the busy-soon flag. The figures are in the layout
+  table above.
 - A BATCH of 16 accepted behind a FREE that pushes the last block of a full,
   stocked queue to the bitmap and a FREE that merges with a queued block of
   that order waits inside for the walker, because neither the stocked flag
@@ -348,7 +368,9 @@ Each item gives what is missing or missed and why.
   pages and 18 to 20 cycles on the smaller builds, and the FREEs behind it
   take up to 19 of 16 (`test_free_behind_spilled_refill`, listed misses,
   review row W10). A port limit tried for it cost a free-bound cycle on the
-  chain build and was not taken.
+  chain build, and a further hold on the maps' busy-soon flags that won the
+  cycle back has not been reviewed or run on every build, so neither was
+  taken.
 - One stream alone misses one request every two cycles (2.025 cycles per
   request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`
   on the small build, up to 2.884 in the one-stream sweep corners), because
@@ -384,8 +406,9 @@ Each item gives what is missing or missed and why.
 - Mutant d02 is waived: it changes a reset value that is never read, which
   was found by reading the RTL, not by a proof.
 - The walker bubble has never started in a test, and a copy without it
-  passes every test, because the port hold lets through at most two starving
-  reads where the bubble needs five. It stays as a backup of the hold.
+  passes the refill tests, because the tests reach at most two starving
+  reads past the port hold where the bubble needs five. It stays as a backup
+  of the hold.
 - The idle wait `W` of a REINIT is not visible at the ports. The testbench
   bounds it from the responses, exactly on an idle engine and with about 200
   cycles of drain allowance under traffic.
@@ -407,8 +430,9 @@ Each item gives what is missing or missed and why.
   word. Both cost cycles only.
 - The mark buffer cut saved no area (21,727 cells against 21,375,
   `make synth-unit-tkv_mark_buffer`).
-- `tkv_issue` has about 660 lines of logic, past the 600 at which a module is
-  to be split, because its stages share the slot registers.
+- `tkv_issue` has 661 lines of logic and `tkv_frontend` and `tkv_free_map`
+  612 each, counted without comments and assertions, past the 600 at which a
+  module is to be split. Their stages share the slot and hold registers.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
