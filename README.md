@@ -364,10 +364,11 @@ Each item gives what is missing or missed and why.
 - A BATCH of 16 accepted behind a FREE that pushes the last block of a full,
   stocked queue to the bitmap and a FREE that merges with a queued block of
   that order waits inside for the walker, because neither the stocked flag
-  nor the claims count the pushed block. It takes 24 of 20 cycles at 2^20
-  pages and 18 to 20 cycles on the smaller builds, and the FREEs behind it
-  take up to 19 of 16 (`test_free_behind_spilled_refill`, listed misses,
-  review row W10). A port limit tried for it cost a free-bound cycle on the
+  nor the claims count the pushed block. It takes 18 to 20 cycles on the
+  small, chain and mid builds (`make test`) and 24 of 20 at 2^20 pages
+  (`make -C dv test-default COCOTB_TEST_FILTER=test_free_behind_spilled_refill`,
+  outside CI), and the FREEs behind it take up to 19 of 16
+  (`test_free_behind_spilled_refill`, listed misses, review row W10). A port limit tried for it cost a free-bound cycle on the
   chain build, and a further hold on the maps' busy-soon flags that won the
   cycle back has not been reviewed or run on every build, so neither was
   taken.
