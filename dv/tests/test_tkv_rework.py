@@ -5,7 +5,6 @@ from __future__ import annotations
 import random
 from collections import Counter
 from dataclasses import dataclass
-from dataclasses import dataclass
 from typing import Callable, Optional
 
 import cocotb
