@@ -451,8 +451,7 @@ class PortCover:
                 continue
             cycle, order = batch.accept_cycle, batch.request.order
             window = [t for t in tickets[max(0, index - 16) : index] if answered_after(t, cycle)]
-            merging = any(is_ok(t, FREE, order) and t.facts["buddy_free"] and t.facts.get("buddy_rank", QUEUE_DEPTH) < QUEUE_DEPTH for t in window)
-            if merging and any(pushes_out(t, order) for t in window):
+            if any(merges_queued(t, order) for t in window) and any(pushes_out(t, order) for t in window):
                 hit("review.W10")
 
     def review_lone(self, tickets: list) -> None:
@@ -572,10 +571,15 @@ def pushes_out(ticket, order: int) -> bool:
     return is_ok(ticket, FREE, order) and not facts["buddy_free"] and facts.get("rank", QUEUE_DEPTH) < QUEUE_DEPTH
 
 
+def merges_queued(ticket, order: int) -> bool:
+    """A FREE whose buddy is one of the 16 lowest free blocks of an order with 16 or more."""
+    facts = ticket.facts
+    return is_ok(ticket, FREE, order) and facts["buddy_free"] and facts.get("buddy_rank", QUEUE_DEPTH) < QUEUE_DEPTH
+
+
 def takes_queued_buddy(ticket, order: int) -> bool:
     """A FREE whose buddy is one of the 16 lowest free blocks of an order with more than 16."""
-    facts = ticket.facts
-    return is_ok(ticket, FREE, order) and facts["buddy_free"] and facts["free"] > QUEUE_DEPTH and facts["buddy_rank"] < QUEUE_DEPTH
+    return merges_queued(ticket, order) and ticket.facts["free"] > QUEUE_DEPTH
 
 
 # Check over builds
