@@ -10,6 +10,12 @@ from tkv_env import BATCH_MAX, Env, Request, Ticket
 from tkv_model import Op, Status
 
 
+def order_weights(max_order: int) -> list[float]:
+    """Weights of the orders of random requests. Small orders are the
+    common case, so the weights fall off with order."""
+    return [2.0 ** -(0.6 * order) for order in range(max_order)]
+
+
 class RandomTraffic:
     """Mixed requests on every stream, freeing blocks that earlier responses returned."""
 
@@ -25,8 +31,7 @@ class RandomTraffic:
         build = env.build
         self.pool_pages = build.num_pages
         self.live_pages = 0
-        # Small orders are the common case, so the weights fall off with order
-        self.order_weights = [2.0 ** -(0.6 * order) for order in range(build.max_order)]
+        self.order_weights = order_weights(build.max_order)
         env.listeners.append(self.on_response)
 
     def start(self) -> None:

@@ -47,8 +47,8 @@ from tkv_reg_model import (
     merge_bytes,
     precedes,
 )
-from tkv_helpers import timeline
-from tkv_traffic import RandomTraffic, drain_pool
+from tkv_helpers import lane, timeline
+from tkv_traffic import RandomTraffic, drain_pool, order_weights
 
 # AVAIL_m may trail the free counts by up to 8 cycles, and a read may show
 # the state of the cycle before its access phase.
@@ -1520,7 +1520,7 @@ def volley(env: Env, rng: random.Random, present: int) -> None:
     build = env.build
     live = sorted(env.model.live.items())
     rng.shuffle(live)
-    weights = [2.0 ** -(0.6 * order) for order in range(build.max_order)]
+    weights = order_weights(build.max_order)
     for stream in range(env.streams):
         for index in range(VOLLEY_DEPTH):
             op = VOLLEY_KINDS[(stream + index) % len(VOLLEY_KINDS)]
@@ -1610,7 +1610,7 @@ async def test_reg_reinit_under_traffic(dut):
         )
 
     # Blocks live at the write are gone from the new pool
-    frees = [env.send(Request(Op.FREE, order=order, page=page), index % env.streams) for index, (page, order) in enumerate(sorted(old_pool.live.items()))]
+    frees = [env.send(Request(Op.FREE, order=order, page=page), lane(env, index)) for index, (page, order) in enumerate(sorted(old_pool.live.items()))]
     await env.settle()
     gone = sum(1 for t in frees if t.status == Status.NOT_ALLOCATED)
     dut._log.info("%d blocks live at the write were freed after the rebuild, %d of them answered NOT_ALLOCATED", len(frees), gone)

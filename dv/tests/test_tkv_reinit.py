@@ -12,7 +12,7 @@ from tkv_apb import RegisterPort
 from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, TestbenchError, Ticket, tkv_test
 from tkv_model import BuddyModel, Op, Status
 from tkv_targets import idle_drain_bound, level1_word_refill, turn_hold_bound
-from tkv_traffic import StreamSource
+from tkv_traffic import StreamSource, order_weights
 
 ADDR_CTRL = 0x00C
 CTRL_REINIT = 1 << 0
@@ -146,7 +146,7 @@ class OwnBlocks(StreamSource):
         self.rebuilds = rebuilds
         self.rng = random.Random(seed)
         self.owned: list[list[tuple[int, int]]] = [[] for _ in range(env.streams)]
-        self.weights = [2.0 ** -(0.6 * order) for order in range(env.build.max_order)]
+        self.weights = order_weights(env.build.max_order)
 
     def on_response(self, ticket: Ticket) -> None:
         write = self.rebuilds.last_write
