@@ -1,8 +1,8 @@
 // Issue and hazard unit
 //
-// We keep the exact free count of every order and its capacity in order-m
-// blocks saturated at 16, and move the head of the issue queue into a
-// one-entry slot, from which every operation fires in queue order. An
+// We move the head of the issue queue into a one-entry slot, from which
+// every operation fires in queue order, and keep the free counts and
+// capacities of every order in a unit of their own beside it. An
 // allocation is planned while it is the head and again every cycle it waits
 // in the slot, so the fire decision reads only registers. A free fires one
 // cycle after its early read reaches the maps, and we pick that read one
@@ -69,48 +69,9 @@ module tkv_issue
   localparam int unsigned STARVE_W = $clog2(STARVE_READS + 1);
   localparam int unsigned BUBBLE_W = $clog2(BUBBLE_CYCLES + 1);
 
-  // Capacity saturates at the batch limit. A second copy saturated at twice
-  // the limit tells whether one allocation can pull the first copy below it.
-  localparam int unsigned CAP_LIMIT = TKV_BATCH_MAX;
-  localparam int unsigned WIDE_LIMIT = 2 * TKV_BATCH_MAX;
-  localparam int unsigned WIDE_TERMS = $clog2(WIDE_LIMIT);
-  localparam int unsigned WIDE_CAP_W = $clog2(WIDE_LIMIT + 1);
-  localparam int unsigned WIDE_SUM_W = $clog2(WIDE_TERMS * WIDE_LIMIT + 1);
-
-  // The planners tell counts apart up to one more than a batch, and the wide
-  // capacity up to one more than its limit. The registered copy keeps two
-  // batches more, so it stays exact below the wide limit after the takes of
-  // the allocations in X1 and in the slot.
-  localparam int unsigned PLAN_LIMIT = TKV_BATCH_MAX + 1;
-  localparam int unsigned NEAR_LIMIT = WIDE_LIMIT + 1;
-  localparam int unsigned SMALL_LIMIT = NEAR_LIMIT + 2 * TKV_BATCH_MAX;
-  localparam int unsigned SMALL_W = $clog2(SMALL_LIMIT + 1);
-
-  localparam int unsigned DELTA_W = TKV_COUNT_W + 2;
   localparam int unsigned AVAIL_W = TKV_QCOUNT_W + 1;
 
-  typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef logic [AVAIL_W-1:0] avail_t;
   typedef logic signed [AVAIL_W+1:0] need_t;
-  typedef logic [WIDE_CAP_W-1:0] wide_cap_t;
-  typedef logic [WIDE_SUM_W-1:0] wide_sum_t;
-  typedef logic [SMALL_W-1:0] small_t;
-  typedef logic signed [SMALL_W+2:0] small_sum_t;
-
-  // Contribution of one order to a wider order's saturated capacity
-  function automatic wide_cap_t capacity_term(small_t count, int unsigned shift);
-    small_t limit;
-    limit = small_t'(WIDE_LIMIT >> shift);
-    if (count >= limit) begin
-      return wide_cap_t'(WIDE_LIMIT);
-    end
-    return wide_cap_t'(count << shift);
-  endfunction
-
-  // A count as the planners see it, saturated one above a batch
-  function automatic count_t seen_level(small_sum_t sum);
-    return (sum >= small_sum_t'(PLAN_LIMIT)) ? count_t'(PLAN_LIMIT) : count_t'(sum);
-  endfunction
 
   // Orders from a free's order up
   function automatic logic [MAX_ORDER-1:0] above_of(order_t order);
@@ -145,304 +106,138 @@ module tkv_issue
     return proof;
   endfunction
 
-  // Counts and capacities
-  free_count_t [  MAX_ORDER-1:0] count_r;
-  free_count_t [  MAX_ORDER-1:0] count_keep;
-  small_t      [  MAX_ORDER-1:0] small_r;
-  small_t      [  MAX_ORDER-1:0] small_nxt;
-  small_t      [  MAX_ORDER-1:0] near;
-  small_t      [  MAX_ORDER-1:0] near_fire;
-  count_t      [  MAX_ORDER-1:0] level_down_r;
-  count_t      [  MAX_ORDER-1:0] level_keep_r;
-  count_t      [  MAX_ORDER-1:0] level_up_r;
-  count_t      [  MAX_ORDER-1:0] level_down_nxt;
-  count_t      [  MAX_ORDER-1:0] level_keep_nxt;
-  count_t      [  MAX_ORDER-1:0] level_up_nxt;
-  small_t      [  MAX_ORDER-1:0] fire_small_r;
-  small_t      [  MAX_ORDER-1:0] fire_small_nxt;
-  count_t      [  MAX_ORDER-1:0] fire_down_r;
-  count_t      [  MAX_ORDER-1:0] fire_keep_r;
-  count_t      [  MAX_ORDER-1:0] fire_up_r;
-  count_t      [  MAX_ORDER-1:0] fire_down_nxt;
-  count_t      [  MAX_ORDER-1:0] fire_keep_nxt;
-  count_t      [  MAX_ORDER-1:0] fire_up_nxt;
-  count_t      [  MAX_ORDER-1:0] cap_r;
-  count_t      [  MAX_ORDER-1:0] cap_keep;
-  count_t      [  MAX_ORDER-1:0] cap_fire;
-  logic        [  MAX_ORDER-1:0] big_r;
-  logic        [  MAX_ORDER-1:0] big_keep;
-  logic        [  MAX_ORDER-1:0] big_fire;
-  delta_t      [  MAX_ORDER-1:0] delta;
-  logic                          init_valid_r;
-  order_t                        init_order_r;
-
-  // Merge of the free in X3
-  logic        [  MAX_ORDER-1:0] merge_minus;
-  logic        [  MAX_ORDER-1:0] merge_plus;
-  logic        [  MAX_ORDER-1:0] init_plus;
-  count_t      [  MAX_ORDER-1:0] merge_cap_r;
-  count_t      [  MAX_ORDER-1:0] merge_cap;
-
-  // Planner inputs
-  free_count_t [  MAX_ORDER-1:0] refresh_counts;
-  free_count_t [  MAX_ORDER-1:0] look_counts;
-  count_t      [  MAX_ORDER-1:0] plan_cap;
+  // Counts of every order
+  free_count_t  [  MAX_ORDER-1:0] count_keep;
+  free_count_t  [  MAX_ORDER-1:0] refresh_counts;
+  free_count_t  [  MAX_ORDER-1:0] look_counts;
+  count_t       [  MAX_ORDER-1:0] plan_cap;
+  logic         [  MAX_ORDER-1:0] big;
+  logic         [  MAX_ORDER-1:0] merge_minus;
+  logic                           init_valid_r;
+  order_t                         init_order_r;
 
   // Refresh plan of the slot's allocation
-  plan_t                         refresh_plan;
-  logic        [  MAX_ORDER-1:0] refresh_tail;
-  logic        [  MAX_ORDER-1:0] refresh_mask;
+  plan_t                          refresh_plan;
+  logic         [  MAX_ORDER-1:0] refresh_tail;
+  logic         [  MAX_ORDER-1:0] refresh_mask;
 
   // Lookahead plan of the head
-  plan_t                         look_plan;
-  logic        [  MAX_ORDER-1:0] look_tail;
-  logic        [  MAX_ORDER-1:0] look_mask;
-  logic                          look_stale;
+  plan_t                          look_plan;
+  logic         [  MAX_ORDER-1:0] look_tail;
+  logic         [  MAX_ORDER-1:0] look_mask;
+  logic                           look_stale;
 
   // Issue slot
-  logic                          slot_valid_r;
-  logic                          slot_free_r;
-  op_t                           slot_op_r;
-  plan_t                         plan_r;
-  logic        [  MAX_ORDER-1:0] slot_tail_r;
-  delta_t      [  MAX_ORDER-1:0] slot_delta;
-  logic        [  MAX_ORDER-1:0] slot_mask_r;
-  logic                          slot_stale_r;
-  logic                          slot_proof_r;
-  logic                          slot_ahead_r;
-  logic                          slot_alloc;
-  logic                          look_proof;
+  logic                           slot_valid_r;
+  logic                           slot_free_r;
+  op_t                            slot_op_r;
+  plan_t                          plan_r;
+  logic         [  MAX_ORDER-1:0] slot_tail_r;
+  count_delta_t [  MAX_ORDER-1:0] slot_delta;
+  logic         [  MAX_ORDER-1:0] slot_mask_r;
+  logic                           slot_stale_r;
+  logic                           slot_proof_r;
+  logic                           slot_ahead_r;
+  logic                           slot_alloc;
+  logic                           look_proof;
 
   // Frees in X1 to X3, index 0 is X1
-  logic        [FREE_STAGES-1:0] free_valid_r;
-  order_t      [FREE_STAGES-1:0] free_order_r;
+  logic         [FREE_STAGES-1:0] free_valid_r;
+  order_t       [FREE_STAGES-1:0] free_order_r;
 
   // Allocation in X1, with one valid per order that it can change
-  logic        [  MAX_ORDER-1:0] alloc_hit_r;
-  order_t                        alloc_source_r;
-  count_t      [  MAX_ORDER-1:0] alloc_take_r;
-  logic        [  MAX_ORDER-1:0] alloc_tail_r;
-  delta_t      [  MAX_ORDER-1:0] alloc_delta_r;
-  delta_t      [  MAX_ORDER-1:0] alloc_pops_r;
-  avail_t      [  MAX_ORDER-1:0] queue_avail;
+  logic         [  MAX_ORDER-1:0] alloc_hit_r;
+  order_t                         alloc_source_r;
+  count_t       [  MAX_ORDER-1:0] alloc_take_r;
+  logic         [  MAX_ORDER-1:0] alloc_tail_r;
+  count_delta_t [  MAX_ORDER-1:0] alloc_delta_r;
+  count_delta_t [  MAX_ORDER-1:0] alloc_pops_r;
 
-  logic                          init_seen_r;
-  logic        [IDLE_CYCLES-1:0] fire_history_r;
-  logic                          idle_r;
+  logic                           init_seen_r;
+  logic         [IDLE_CYCLES-1:0] fire_history_r;
+  logic                           idle_r;
 
   // Walker bubbles
-  logic        [  MAX_ORDER-1:0] hungry_r;
-  logic        [   STARVE_W-1:0] starve_r;
-  logic        [   BUBBLE_W-1:0] bubble_r;
-  logic        [   BUBBLE_W-1:0] bubble_nxt;
-  logic                          pick_starves;
+  logic         [  MAX_ORDER-1:0] hungry_r;
+  logic         [   STARVE_W-1:0] starve_r;
+  logic         [   BUBBLE_W-1:0] bubble_r;
+  logic         [   BUBBLE_W-1:0] bubble_nxt;
+  logic                           pick_starves;
 
   // Wait decisions
-  logic                          head_free;
-  logic                          engine_open;
-  logic                          plan_held;
-  logic                          queue_short;
-  logic                          alloc_busy;
-  logic                          slot_busy;
-  logic                          alloc_go;
-  logic                          free_go;
-  logic                          fire;
-  logic                          load;
+  logic                           head_free;
+  logic                           engine_open;
+  logic                           plan_held;
+  logic                           queue_short;
+  logic                           alloc_busy;
+  logic                           slot_busy;
+  logic                           alloc_go;
+  logic                           free_go;
+  logic                           fire;
+  logic                           load;
 
   // Early read, decided two cycles before the fire
-  logic        [  MAX_ORDER-1:0] calm;
-  logic                          next_valid;
-  logic                          next_free;
-  order_t                        next_order;
-  page_t                         next_page;
-  logic                          next_read;
-  logic                          next_fires;
-  logic                          move_held;
-  logic                          stay_held;
-  logic                          stay_short;
-  logic                          front_free;
-  order_t                        front_order;
-  page_t                         front_page;
-  logic                          pick_valid;
-  logic                          pick_slot;
-  order_t                        pick_order;
-  page_t                         pick_page;
-  ahead_t                        ahead_nxt;
-  ahead_t                        ahead_r;
-  logic                          ahead_slot_r;
-  ahead_t                        ahead_table_r;
+  logic         [  MAX_ORDER-1:0] calm;
+  logic                           next_valid;
+  logic                           next_free;
+  order_t                         next_order;
+  page_t                          next_page;
+  logic                           next_read;
+  logic                           next_fires;
+  logic                           move_held;
+  logic                           stay_held;
+  logic                           stay_short;
+  logic                           front_free;
+  order_t                         front_order;
+  page_t                          front_page;
+  logic                           pick_valid;
+  logic                           pick_slot;
+  order_t                         pick_order;
+  page_t                          pick_page;
+  ahead_t                         ahead_nxt;
+  ahead_t                         ahead_r;
+  logic                           ahead_slot_r;
+  ahead_t                         ahead_table_r;
 
-  // Count changes of this cycle
-  //
-  // A fired plan changes the counts one cycle later, from its X1 registers,
-  // so the counts never wait for the planners. The allocation in X1 and the
-  // merge in X3 never share an order, and the initializer runs alone. Its
-  // block is counted one cycle late, from a register.
+  assign slot_alloc  = slot_valid_r && !slot_free_r;
+  assign merge_minus = i_merge.removed[MAX_ORDER-1:0];
+
+  // Count change of the slot's allocation
   always_comb begin
     for (int m = 0; m < MAX_ORDER; m++) begin
-      merge_minus[m] = i_merge.removed[m];
-      init_plus[m] = init_valid_r && (init_order_r == order_t'(m));
-      merge_plus[m] = i_merge.inserted[m] || init_plus[m];
-
-      delta[m] = delta_t'({1'b0, merge_plus[m]}) - delta_t'({1'b0, merge_minus[m]});
-      if (alloc_hit_r[m]) begin
-        delta[m] = delta[m] + alloc_delta_r[m];
-      end
-      count_keep[m] = count_r[m] + free_count_t'(delta[m]);
+      slot_delta[m] = count_delta_t'({1'b0, slot_tail_r[m]}) -
+          count_delta_t'({1'b0, plan_r.take[m]});
     end
   end
 
-  // Counts as the planners must see them
-  //
-  // small_r is exact below SMALL_LIMIT and saturated there. The planners see
-  // an order at one of three levels, for a merge change of -1, 0 and +1, so
-  // the merge only selects in front of them. The levels come from registers,
-  // level_*_r for an order that the allocation in X1 leaves alone and fire_*_r,
-  // which were loaded with the slot's change a cycle early, for one that it
-  // changes. Only the lookahead planner adds the slot's change of this cycle,
-  // because the head moves in only when the slot is empty or fires.
-  always_comb begin
-    slot_alloc = slot_valid_r && !slot_free_r;
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      small_sum_t sum;
-      small_sum_t look_base;
-      small_sum_t fire_sum;
-      count_t     refresh_down;
-      count_t     refresh_keep;
-      count_t     refresh_up;
-      count_t     look_down;
-      count_t     look_keep;
-      count_t     look_up;
-      count_t     refresh_level;
-      count_t     look_level;
-
-      // The capacity sums leave the merge out, so they start from registers
-      sum = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'({1'b0, init_plus[m]});
-      if (alloc_hit_r[m]) begin
-        sum = sum + small_sum_t'(alloc_delta_r[m]);
-      end
-      near[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
-
-      slot_delta[m] = delta_t'({1'b0, slot_tail_r[m]}) - delta_t'({1'b0, plan_r.take[m]});
-      sum = sum + small_sum_t'(slot_delta[m]);
-      near_fire[m] = (sum >= small_sum_t'(NEAR_LIMIT)) ? small_t'(NEAR_LIMIT) : small_t'(sum);
-
-      if (alloc_hit_r[m]) begin
-        refresh_down = fire_down_r[m];
-        refresh_keep = fire_keep_r[m];
-        refresh_up   = fire_up_r[m];
-        look_base    = small_sum_t'({1'b0, fire_small_r[m]}) + small_sum_t'(slot_delta[m]);
-      end else begin
-        refresh_down = level_down_r[m];
-        refresh_keep = level_keep_r[m];
-        refresh_up   = level_up_r[m];
-        look_base    = small_sum_t'({1'b0, small_r[m]}) + small_sum_t'(slot_delta[m]);
-      end
-      if (slot_alloc && slot_mask_r[m]) begin
-        look_down = seen_level(look_base - small_sum_t'(1));
-        look_keep = seen_level(look_base);
-        look_up   = seen_level(look_base + small_sum_t'(1));
-      end else begin
-        look_down = refresh_down;
-        look_keep = refresh_keep;
-        look_up   = refresh_up;
-      end
-
-      if (merge_plus[m]) begin
-        refresh_level = refresh_up;
-        look_level    = look_up;
-      end else if (merge_minus[m]) begin
-        refresh_level = refresh_down;
-        look_level    = look_down;
-      end else begin
-        refresh_level = refresh_keep;
-        look_level    = look_keep;
-      end
-      refresh_counts[m] = free_count_t'(refresh_level);
-      look_counts[m] = free_count_t'(look_level);
-
-      // Levels of the next cycle, with and without the slot's change
-      small_nxt[m] = (count_keep[m] >= free_count_t'(SMALL_LIMIT)) ? small_t'(SMALL_LIMIT) :
-          small_t'(count_keep[m]);
-      level_keep_nxt[m] = (count_keep[m] >= free_count_t'(PLAN_LIMIT)) ? count_t'(PLAN_LIMIT) :
-          count_t'(count_keep[m]);
-      level_up_nxt[m] = (count_keep[m] >= free_count_t'(PLAN_LIMIT - 1)) ? count_t'(PLAN_LIMIT) :
-          count_t'(count_keep[m]) + count_t'(1);
-      level_down_nxt[m] = (count_keep[m] >= free_count_t'(PLAN_LIMIT + 1)) ? count_t'(PLAN_LIMIT) :
-          count_t'(count_keep[m]) - count_t'(1);
-
-      fire_sum = small_sum_t'({1'b0, small_nxt[m]}) + small_sum_t'(slot_delta[m]);
-      if (fire_sum < small_sum_t'(0)) begin
-        fire_small_nxt[m] = '0;
-      end else if (fire_sum >= small_sum_t'(SMALL_LIMIT)) begin
-        fire_small_nxt[m] = small_t'(SMALL_LIMIT);
-      end else begin
-        fire_small_nxt[m] = small_t'(fire_sum);
-      end
-      fire_down_nxt[m] = seen_level(fire_sum - small_sum_t'(1));
-      fire_keep_nxt[m] = seen_level(fire_sum);
-      fire_up_nxt[m]   = seen_level(fire_sum + small_sum_t'(1));
-    end
-  end
-
-  // Capacities
-  //
-  // cap_r holds the capacity after every change up to the cycle before,
-  // including the allocation that fired there, which is in X1 now, but not
-  // the merge of the cycle before, which merge_cap_r holds. It is loaded
-  // from one of two sums, with and without the change of the slot's
-  // allocation, so the fire only selects. The planners add both merges. A
-  // merge raises the capacity of every order up to the freed one by
-  // 2^(order-m) and of the orders above it, up to the depth, by one. The
-  // saturated sum can take a raise late because a raise is never negative,
-  // and the wide copy misses the merges, which only makes it cautious.
-  always_comb begin
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      wide_sum_t keep_sum;
-      wide_sum_t fire_sum;
-      logic      keep_above;
-      logic      fire_above;
-      keep_sum   = '0;
-      fire_sum   = '0;
-      keep_above = 1'b0;
-      fire_above = 1'b0;
-      for (int j = m; j < MAX_ORDER; j++) begin
-        if (j - m < int'(WIDE_TERMS)) begin
-          keep_sum = keep_sum + wide_sum_t'(capacity_term(near[j], j - m));
-          fire_sum = fire_sum + wide_sum_t'(capacity_term(near_fire[j], j - m));
-        end else begin
-          keep_above = keep_above | (near[j] != '0);
-          fire_above = fire_above | (near_fire[j] != '0);
-        end
-      end
-      big_keep[m] = keep_above || (keep_sum >= wide_sum_t'(WIDE_LIMIT));
-      big_fire[m] = fire_above || (fire_sum >= wide_sum_t'(WIDE_LIMIT));
-      cap_keep[m] = (big_keep[m] || (keep_sum >= wide_sum_t'(CAP_LIMIT))) ?
-          count_t'(CAP_LIMIT) : count_t'(keep_sum);
-      cap_fire[m] = (big_fire[m] || (fire_sum >= wide_sum_t'(CAP_LIMIT))) ?
-          count_t'(CAP_LIMIT) : count_t'(fire_sum);
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      logic [TKV_COUNT_W+1:0] raised;
-      merge_cap[m] = '0;
-      if (i_merge.valid && (order_t'(m) <= i_merge.order)) begin
-        merge_cap[m] = count_t'(CAP_LIMIT);
-        for (int d = 0; d < TKV_COUNT_W - 1; d++) begin
-          if (i_merge.order - order_t'(m) == order_t'(d)) begin
-            merge_cap[m] = count_t'(1 << d);
-          end
-        end
-      end else if (i_merge.valid && (order_t'(m) <= i_merge.depth)) begin
-        merge_cap[m] = count_t'(1);
-      end
-      raised = {2'b0, cap_r[m]} + {2'b0, merge_cap_r[m]} + {2'b0, merge_cap[m]};
-      plan_cap[m] = (raised >= (TKV_COUNT_W + 2)'(CAP_LIMIT)) ? count_t'(CAP_LIMIT) :
-          count_t'(raised);
-    end
-  end
+  tkv_issue_count #(
+      .NUM_PAGES(NUM_PAGES),
+      .MAX_ORDER(MAX_ORDER)
+  ) u_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_init_valid   (init_valid_r),
+      .i_init_order   (init_order_r),
+      .i_merge        (i_merge),
+      .i_fired_hit    (alloc_hit_r),
+      .i_fired_delta  (alloc_delta_r),
+      .i_fired_take   (alloc_take_r),
+      .i_fired_tail   (alloc_tail_r),
+      .i_slot_alloc   (slot_alloc),
+      .i_slot_fire    (alloc_go),
+      .i_slot_mask    (slot_mask_r),
+      .i_slot_delta   (slot_delta),
+      .i_queue_count  (i_queue_count),
+      .o_count        (o_free_count),
+      .o_count_next   (count_keep),
+      .o_refresh_count(refresh_counts),
+      .o_look_count   (look_counts),
+      .o_plan_cap     (plan_cap),
+      .o_big          (big),
+      .o_room         (o_room),
+      .o_stocked      (o_stocked)
+  );
 
   tkv_split_plan #(
       .MAX_ORDER(MAX_ORDER)
@@ -484,54 +279,7 @@ module tkv_issue
     look_stale = 1'b0;
     for (int m = 0; m < MAX_ORDER; m++) begin
       if (look_top == order_t'(m)) begin
-        look_stale = look_plan.fits && slot_touches && !big_r[m];
-      end
-    end
-  end
-
-  // Queue entries left to the head after the allocation in X1
-  //
-  // A buddy removed in X3 may sit in the queue, so it counts as gone. An
-  // insert in X3 is not counted, because it may land in the bitmap.
-  always_comb begin
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      queue_avail[m] = avail_t'(i_queue_count[m]);
-      if (alloc_hit_r[m]) begin
-        queue_avail[m] = queue_avail[m] + avail_t'(alloc_tail_r[m]) - avail_t'(alloc_take_r[m]);
-      end
-      if (merge_minus[m] && (queue_avail[m] != '0)) begin
-        queue_avail[m] = queue_avail[m] - avail_t'(1);
-      end
-      o_room[m] = qcount_t'(queue_avail[m]);
-    end
-  end
-
-  // Orders whose queue holds every free block
-  //
-  // This is the room above against the count after this cycle's changes.
-  // The allocation in X1 changes both alike, so it drops out, except where a
-  // removed buddy meets an empty queue and did not come from it.
-  always_comb begin
-    for (int m = 0; m < MAX_ORDER; m++) begin
-      small_sum_t base;
-      logic       drained;
-      logic       covers;
-      base = small_sum_t'({1'b0, small_r[m]});
-      drained = 1'b0;
-      if (alloc_hit_r[m]) begin
-        base = base + small_sum_t'(alloc_delta_r[m]);
-        drained = (avail_t'(i_queue_count[m]) ==
-                   avail_t'(alloc_take_r[m]) - avail_t'(alloc_tail_r[m]));
-      end else begin
-        drained = (i_queue_count[m] == '0);
-      end
-      covers = (small_t'(i_queue_count[m]) >= small_r[m]);
-      if (merge_minus[m]) begin
-        o_stocked[m] = covers || (drained && (base <= small_sum_t'(1)));
-      end else if (merge_plus[m]) begin
-        o_stocked[m] = (small_t'(i_queue_count[m]) > small_r[m]);
-      end else begin
-        o_stocked[m] = covers;
+        look_stale = look_plan.fits && slot_touches && !big[m];
       end
     end
   end
@@ -757,7 +505,6 @@ module tkv_issue
   assign o_free_fire = free_go;
   assign o_fire_op = slot_op_r;
   assign o_fire_plan = plan_r;
-  assign o_free_count = count_r;
   assign o_idle = idle_r;
 
   // Control state
@@ -766,18 +513,6 @@ module tkv_issue
   // blocks of the new pool follow it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      count_r        <= '0;
-      small_r        <= '0;
-      level_down_r   <= '0;
-      level_keep_r   <= '0;
-      level_up_r     <= '0;
-      fire_small_r   <= '0;
-      fire_down_r    <= '0;
-      fire_keep_r    <= '0;
-      fire_up_r      <= '0;
-      cap_r          <= '0;
-      merge_cap_r    <= '0;
-      big_r          <= '0;
       init_valid_r   <= 1'b0;
       free_valid_r   <= '0;
       alloc_hit_r    <= '0;
@@ -790,18 +525,6 @@ module tkv_issue
       starve_r       <= '0;
       bubble_r       <= '0;
     end else begin
-      count_r      <= count_keep;
-      small_r      <= small_nxt;
-      level_down_r <= level_down_nxt;
-      level_keep_r <= level_keep_nxt;
-      level_up_r   <= level_up_nxt;
-      fire_small_r <= fire_small_nxt;
-      fire_down_r  <= fire_down_nxt;
-      fire_keep_r  <= fire_keep_nxt;
-      fire_up_r    <= fire_up_nxt;
-      cap_r        <= alloc_go ? cap_fire : cap_keep;
-      merge_cap_r  <= merge_cap;
-      big_r        <= alloc_go ? big_fire : big_keep;
       init_valid_r <= i_init_blk.valid;
       free_valid_r <= {free_valid_r[FREE_STAGES-2:0], free_go};
       alloc_hit_r  <= (alloc_go && plan_r.fits) ? slot_mask_r : '0;
@@ -873,6 +596,11 @@ module tkv_issue
 
 `ifndef SYNTHESIS
 
+  localparam int unsigned CAP_LIMIT = TKV_BATCH_MAX;
+  localparam int unsigned PLAN_LIMIT = TKV_BATCH_MAX + 1;
+
+  typedef logic [AVAIL_W-1:0] avail_t;
+
   // Allocation in X1, for the checks only
   logic alloc_valid_r;
 
@@ -905,14 +633,11 @@ module tkv_issue
   plan_t                       exact_plan;
   logic        [MAX_ORDER-1:0] exact_tail;
   logic        [MAX_ORDER-1:0] exact_reads;
-  logic        [MAX_ORDER-1:0] count_wraps;
   logic        [MAX_ORDER-1:0] take_over;
   logic        [MAX_ORDER-1:0] queue_wraps;
-  logic        [MAX_ORDER-1:0] count_over;
   logic                        refresh_counts_match;
   logic                        look_counts_match;
   logic                        head_legal;
-  logic        [MAX_ORDER-1:0] stocked_ref;
 
   // Counts left by every older operation, and by the slot's allocation when
   // it fires in this cycle
@@ -932,12 +657,9 @@ module tkv_issue
       if (look_counts[m] != seen(longint'(after_slot[m]))) begin
         look_counts_match = 1'b0;
       end
-      count_wraps[m] = (longint'(count_r[m]) + longint'(delta[m]) < 0);
       take_over[m] = plan_r.fits && (free_count_t'(plan_r.take[m]) > count_keep[m]);
       queue_wraps[m] = alloc_valid_r && (avail_t'(alloc_take_r[m]) >
                                          avail_t'(i_queue_count[m]) + avail_t'(alloc_tail_r[m]));
-      count_over[m] = (count_r[m] > free_count_t'(NUM_PAGES >> m));
-      stocked_ref[m] = (free_count_t'(queue_avail[m]) >= count_keep[m]);
     end
     head_legal = (i_op.op != OP_RSVD) && (i_op.order <= order_t'(TOP_ORDER));
     if (i_op.op == OP_ALLOC) begin
@@ -960,12 +682,6 @@ module tkv_issue
       .o_tail      (exact_tail),
       .o_reads     (exact_reads)
   );
-
-  count_never_wraps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) count_wraps == '0);
-
-  count_within_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_over == '0);
 
   one_fire_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_alloc_fire && o_free_fire));
@@ -1124,9 +840,6 @@ module tkv_issue
   a_wasted_reads_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       wasted_read |-> slot_alloc && (alloc_age_r <= 4'(WASTE_AGE)));
-
-  stocked_is_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stocked == stocked_ref);
 
   queue_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_wraps == '0);

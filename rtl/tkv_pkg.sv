@@ -45,6 +45,7 @@ package tkv_pkg;
   typedef logic [TKV_SLOT_W-1:0] slot_t;
   typedef logic [TKV_FREE_W-1:0] free_count_t;
   typedef logic [TKV_QCOUNT_W-1:0] qcount_t;
+  typedef logic signed [TKV_COUNT_W+1:0] count_delta_t;
   typedef logic [TKV_PARTS_W-1:0] parts_t;
   typedef logic [TKV_WORD_W-1:0] word_t;
 

@@ -14,6 +14,7 @@ tkv_order_table.sv
 tkv_rsp_slots.sv
 tkv_frontend.sv
 tkv_split_plan.sv
+tkv_issue_count.sv
 tkv_issue.sv
 tkv_split_engine.sv
 tkv_coalesce.sv

@@ -9,11 +9,12 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top tkv_issue_fv tkv_pkg.sv tkv_split_plan.sv tkv_issue.sv tkv_issue_fv.sv
+read_slang -D SYNTHESIS --top tkv_issue_fv tkv_pkg.sv tkv_split_plan.sv tkv_issue_count.sv tkv_issue.sv tkv_issue_fv.sv
 prep -top tkv_issue_fv
 
 [files]
 ../../rtl/tkv_pkg.sv
 ../../rtl/tkv_split_plan.sv
+../../rtl/tkv_issue_count.sv
 ../../rtl/tkv_issue.sv
 tkv_issue_fv.sv

@@ -431,9 +431,9 @@ Each item gives what is missing or missed and why.
   word. Both cost cycles only.
 - The mark buffer cut saved no area (21,727 cells against 21,375,
   `make synth-unit-tkv_mark_buffer`).
-- `tkv_issue` has 661 lines of logic and `tkv_frontend` and `tkv_free_map`
-  612 each, counted without comments and assertions, past the 600 at which a
-  module is to be split. Their stages share the slot and hold registers.
+- `tkv_frontend` and `tkv_free_map` have 612 lines of logic each, counted
+  without comments and assertions, past the 600 at which a module is to be
+  split. Their stages share the slot and hold registers.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
