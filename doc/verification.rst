@@ -10,7 +10,7 @@ checked after every request. The bounds of the requirements are checked by
 every test that can measure them, and a miss fails the test unless it is
 listed with its reason in the known-miss table of ``dv/tb/tkv_targets.py``.
 A test module can add rows of its own to that table with
-``add_known_misses``, as ``dv/tests/test_tkv_rework.py`` does for
+``add_known_misses``, as ``dv/tests/test_tkv_refill.py`` does for
 ``test_free_behind_refill_wait``. The measured figures are in the README.
 
 Top-level and unit tests
@@ -34,6 +34,30 @@ to response of a request that holds the turn from its first valid cycle
 against ``H`` plus 20. ``test_batch_scattered`` builds one free page in every
 leaf word, and on the default build one free block in each of 32 level-1
 words.
+
+The top-level tests are grouped into modules by what they exercise.
+
+=========================  ===================================================
+Module                     Tests
+=========================  ===================================================
+``test_tkv_regs``          Register map, counts, watermarks, error log,
+                           interrupt, STATUS and CTRL.REINIT through APB
+``test_tkv_alloc``         Allocation at every order, splitting, batches and
+                           their capacity, malformed requests
+``test_tkv_free``          Frees, merging at every order, rejected frees and
+                           merge chains
+``test_tkv_hazard``        Requests that meet on one block, buddy pair or
+                           order inside the engine
+``test_tkv_refill``        Queue refills by the walker and the requests that
+                           wait for them or meet them
+``test_tkv_port``          Allocation turn, holds at the port, response slots,
+                           lone-stream grants and the turn across a REINIT
+``test_tkv_reset``         Resets alone, under traffic and at every age of a
+                           request inside
+``test_tkv_reinit``        CTRL.REINIT, rebuilds and the initial pool around
+                           the reserved ranges
+``test_tkv_traffic``       Random mixed traffic, sustained load and throughput
+=========================  ===================================================
 
 The environment also checks the port rules of the interface at every
 acceptance: the ready is registered, a request that rises beside another

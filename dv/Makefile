@@ -8,7 +8,7 @@ BUILD_ROOT ?= $(ROOT_DIR)/build
 
 BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
 SWEEP_BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py sweep-names)
-TEST_MODULES := test_tkv_alloc,test_tkv_fit,test_tkv_free,test_tkv_meet,test_tkv_traffic,test_tkv_corner,test_tkv_hazard,test_tkv_load,test_tkv_pool,test_tkv_regs,test_tkv_review,test_tkv_closure,test_tkv_port,test_tkv_rework,test_tkv_refill,test_tkv_reinit
+TEST_MODULES := test_tkv_regs,test_tkv_alloc,test_tkv_free,test_tkv_hazard,test_tkv_refill,test_tkv_port,test_tkv_reset,test_tkv_reinit,test_tkv_traffic
 
 ifeq ($(BUILD),)
 
@@ -26,10 +26,10 @@ test-model:
 # comma-separated list, and one more shard of the build takes every module
 # that no group names. The shards are merged into the files that a single run
 # writes. A filter given to make runs the build as one simulation.
-SHARDS_default := test_tkv_alloc test_tkv_regs,test_tkv_meet test_tkv_hazard,test_tkv_load
-SHARDS_small := test_tkv_corner,test_tkv_traffic test_tkv_rework,test_tkv_regs
-SHARDS_mid := test_tkv_traffic test_tkv_hazard,test_tkv_regs test_tkv_rework,test_tkv_corner,test_tkv_load
-SHARDS_chain := test_tkv_traffic
+SHARDS_default := test_tkv_alloc test_tkv_regs test_tkv_hazard
+SHARDS_small := test_tkv_regs,test_tkv_reset test_tkv_port,test_tkv_hazard,test_tkv_free
+SHARDS_mid := test_tkv_reset test_tkv_regs,test_tkv_hazard test_tkv_refill,test_tkv_port,test_tkv_alloc
+SHARDS_chain := test_tkv_reset
 
 comma := ,
 space := $(subst ,, )

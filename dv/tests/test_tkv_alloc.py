@@ -1,57 +1,27 @@
-"""Registers, allocation, splitting and batches at the top level."""
+"""Allocation, splitting and batches at the top level."""
 
 from __future__ import annotations
 
-from tkv_env import (
-    ADDR_FREE,
-    ADDR_ID,
-    ADDR_PARAMS,
-    ADDR_STATUS,
-    ADDR_WMARK_STATUS,
-    BATCH_MAX,
-    ID_VALUE,
-    STATUS_IDLE,
-    STATUS_INIT_BUSY,
-    Env,
-    Request,
-    tkv_test,
+import tkv_cover
+from tkv_env import BATCH_MAX, Env, Request, tkv_test
+from tkv_helpers import (
+    clone,
+    free_state,
+    free_with_live_buddy,
+    lane,
+    live_buddies,
+    reset_pool,
+    stagger,
+    take_blocks,
+    timeline,
 )
-from tkv_model import Op, Status
-from tkv_targets import MARK_DRAIN, leaf_word_refill, level1_word_refill, turn_hold_bound
+from tkv_model import BuddyModel, Op, Status
+from tkv_targets import ALLOC_BOUND, MARK_DRAIN, leaf_word_refill, level1_word_refill, turn_hold_bound
 from tkv_traffic import carve, drain_pool, every_leaf_word_pool, top_blocks
 
 # Pages given one free page per leaf word, which on the full pool would take
 # far too long to set up
 LEAF_WORD_POOL_LIMIT = 1 << 14
-
-
-@tkv_test()
-async def test_registers(dut):
-    env = await Env.create(dut, seed=11, budget=20_000, name="registers")
-    build = env.build
-
-    status = await env.apb.read(ADDR_STATUS)
-    assert status & STATUS_INIT_BUSY == 0, f"STATUS reads 0x{status:x} after initialization"
-    assert status & STATUS_IDLE, f"STATUS reads 0x{status:x} with no request in the engine"
-
-    # Addresses outside the table
-    holes = [0x01C, 0x034, 0x0FC, 0x200, 0xFFC] + [ADDR_FREE + 4 * m for m in range(build.max_order, 16)]
-    for address in holes:
-        assert await env.apb.read_error(address), f"read of unmapped address 0x{address:03x} did not return PSLVERR"
-
-    # Every write is refused and changes nothing
-    for address in [ADDR_ID, ADDR_PARAMS, ADDR_STATUS, ADDR_WMARK_STATUS, ADDR_FREE, ADDR_FREE + 4 * (build.max_order - 1)]:
-        assert await env.apb.write_error(address, 0xFFFF_FFFF), f"write to 0x{address:03x} did not return PSLVERR"
-    assert await env.apb.read(ADDR_ID) == ID_VALUE
-    await env.check_params()
-    await env.check_free_counts()
-
-    # Counts follow traffic
-    for order in range(build.max_order):
-        env.send(Request(Op.ALLOC, order=order), order % env.streams)
-    await env.check_free_counts()
-    await env.free_all()
-    await env.finish()
 
 
 @tkv_test()
@@ -358,4 +328,139 @@ async def test_batch_scattered(dut):
         [t.latency for t in tickets],
     )
     await env.restart()
+    await env.finish()
+
+
+def smallest_free_order(model: BuddyModel, order: int) -> int | None:
+    for level in range(order, model.max_order):
+        if model.free_count(level):
+            return level
+    return None
+
+
+@tkv_test()
+async def test_batch_free_alloc_sequence(dut):
+    """A batch, a free of an unrelated order-3 block and an order-1 allocation, back to back."""
+    env = await Env.create(dut, seed=51, budget=300_000, name="batch free alloc sequence")
+    if env.build.max_order - 1 < 3:
+        env.fail("the sequence needs an order-3 block")
+    rounds = {}
+
+    for variant in ("order 1 free", "orders 1 and 2 empty"):
+        await drain_pool(env)
+
+        # Sixteen free order-0 blocks for the batch, each with a live buddy.
+        # The order-3 pair is taken last, because on a build whose top order
+        # is 3 it is two top blocks that a later carve would split.
+        zeros = await take_blocks(env, 0, 2 * BATCH_MAX)
+        if variant == "order 1 free":
+            ones = await live_buddies(env, 1)
+        order3 = await live_buddies(env, 3)
+        await free_with_live_buddy(env, zeros, 0, BATCH_MAX)
+        if variant == "order 1 free":
+            await free_with_live_buddy(env, [ones[1]], 1, 1)
+        page = order3[0]
+
+        # The plan must come out as intended, or the sequence tests nothing
+        model = clone(env)
+        model.apply(Op.BATCH, 0, BATCH_MAX, 0)
+        if model.free_count(0) != 0 or smallest_free_order(model, 0) not in (None, 1):
+            env.fail(f"setup left the batch reading above order 0: free state {free_state(model)}")
+        status = model.apply(Op.FREE, 3, 0, page)[0]
+        merged = page not in model.free_blocks(3)
+        source = smallest_free_order(model, 1)
+        expected_source = 1 if variant == "order 1 free" else 3
+        if status != Status.OK or source != expected_source:
+            env.fail(f"setup gives the order-1 allocation source order {source}, expected {expected_source}")
+
+        batch = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=stagger(env, 0)), lane(env, 0))
+        free = env.send(Request(Op.FREE, order=3, page=page, gap=stagger(env, 1)), lane(env, 1))
+        alloc = env.send(Request(Op.ALLOC, order=1, gap=stagger(env, 2)), lane(env, 2))
+        await env.settle()
+        dut._log.info("%s, free %s: %s", variant, "merges" if merged else "does not merge", timeline([batch, free, alloc]))
+        env.expect(batch, Status.OK)
+        env.expect(free, Status.OK)
+        if variant == "order 1 free":
+            env.expect(alloc, Status.OK)
+        elif alloc.sequence > free.sequence:
+            # Only the freed block can serve the allocation
+            env.expect(alloc, Status.OK, [page])
+        else:
+            env.expect(alloc, Status.NO_SPACE, [])
+        rounds[variant] = alloc.latency
+        if batch.sequence < free.sequence < alloc.sequence and alloc.accept_cycle - batch.accept_cycle <= 4:
+            tkv_cover.hit("review.R3")
+        dut._log.info("%s: order-1 allocation latency %d cycles, target %d", variant, alloc.latency, ALLOC_BOUND)
+        await env.check_free_counts()
+        await env.free_all()
+
+    dut._log.info("order-1 allocation latency behind a batch and a free: %s", rounds)
+    await env.finish()
+
+
+@tkv_test()
+async def test_batch_fails_after_partial_find(dut):
+    """Capacity of N-1 over several orders, a batch of N, then traffic that sees no change."""
+    env = await Env.create(dut, seed=54, budget=600_000, name="batch fails after partial find")
+    top = env.build.max_order - 1
+    # Free blocks as offsets from the batch order
+    layouts = ((0, 0, 1, 2), (0, 1, 2, 3), (1, 1, 2), (0, 2, 2))
+    cases = 0
+
+    for order in sorted({0, 1, max(0, top - 3)}):
+        for layout in layouts:
+            if order + max(layout) > top:
+                continue
+            await reset_pool(env)
+            levels = [order + offset for offset in layout]
+            below = [level for level in levels if level < top]
+            lows = [(await live_buddies(env, level))[0] for level in below]
+            for level, page in zip(below, lows):
+                await free_with_live_buddy(env, [page], level, 1)
+            # A top-order block never merges, and carving would split it
+            tops = top_blocks(env)[: levels.count(top)]
+            if len(tops) < levels.count(top):
+                env.fail("too few live top-order blocks for the layout")
+            for index, page in enumerate(tops):
+                env.send(Request(Op.FREE, order=top, page=page), lane(env, index))
+            await env.settle()
+            capacity = sum(1 << offset for offset in layout)
+            count = capacity + 1
+            if env.model.capacity(order) != capacity:
+                env.fail(f"setup gave a capacity of {env.model.capacity(order)} order-{order} blocks, expected {capacity}")
+            before = free_state(env.model)
+            predicted = clone(env).apply(Op.BATCH, order, capacity, 0)[1]
+            await env.check_free_counts()
+
+            # The failed batch, then a batch of what is left and one allocation too many
+            failed = env.send(Request(Op.BATCH, order=order, count=count, gap=stagger(env, 0)), lane(env, 0))
+            fits = env.send(Request(Op.BATCH, order=order, count=capacity, gap=stagger(env, 1)), lane(env, 1))
+            extra = env.send(Request(Op.ALLOC, order=order, gap=stagger(env, 2)), lane(env, 2))
+            await env.settle()
+            dut._log.info("batch of %d at order %d over orders %s: %s", count, order, levels, timeline([failed, fits, extra]))
+            env.expect(failed, Status.NO_SPACE, [])
+            if fits.sequence > failed.sequence:
+                env.expect(fits, Status.OK, predicted)
+            if extra.sequence > max(failed.sequence, fits.sequence):
+                env.expect(extra, Status.NO_SPACE, [])
+
+            # Give the blocks back, so the pool is as before the failed batch
+            for index, page in enumerate(sorted(p for t in (fits, extra) if t.status == Status.OK for p in t.pages)):
+                env.send(Request(Op.FREE, order=order, page=page), lane(env, index))
+            await env.settle()
+            if free_state(env.model) != before:
+                env.fail("freeing the batch did not restore the free blocks seen before the failed batch")
+            await env.check_free_counts()
+
+            # A lone failed batch, then the same batch of the capacity again
+            env.expect(await env.do(Request(Op.BATCH, order=order, count=count)), Status.NO_SPACE, [])
+            await env.check_free_counts()
+            env.expect(await env.do(Request(Op.BATCH, order=order, count=capacity), lane(env, 1)), Status.OK, predicted)
+            env.expect(await env.do(Request(Op.BATCH, order=order, count=1)), Status.NO_SPACE, [])
+            await env.check_free_counts()
+            cases += 1
+
+    if not cases:
+        env.fail("no layout fits this build")
+    await env.free_all()
     await env.finish()

@@ -1,15 +1,210 @@
-"""Directed hazard cases between frees and allocations that meet in the engine."""
+"""Requests that meet on one block, buddy pair or order in the engine."""
 
 from __future__ import annotations
 
-import random
-
 import tkv_cover
 from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
-from tkv_helpers import lane, make_live, make_region, usable_region
+from tkv_helpers import (
+    clone,
+    first_of,
+    free_state,
+    lane,
+    live_buddies,
+    make_live,
+    make_region,
+    race,
+    reset_pool,
+    stagger,
+    summary,
+    timeline,
+    usable_region,
+)
 from tkv_model import Op, Status
-from tkv_targets import ALLOC_BOUND, DELAY_BOUND, fairness_bound, leaf_word_refill, turn_hold_bound
-from tkv_traffic import LeafWordBatches, StreamSource, drain_pool, leaf_word_pool
+from tkv_targets import ALLOC_BOUND, DELAY_BOUND, fairness_bound, free_bound, leaf_word_refill, turn_hold_bound
+from tkv_traffic import LeafWordBatches, StreamSource, carve, drain_pool, top_blocks
+
+OFFSETS = (0, 1, -1, 2, -2)
+
+
+def race_orders(env: Env) -> list[int]:
+    top = env.build.max_order - 1
+    return sorted({0, 1, top - 1})
+
+
+@tkv_test()
+async def test_free_meets_alloc_of_buddy(dut):
+    """A free of X next to an allocation that takes the buddy of X."""
+    env = await Env.create(dut, seed=31, budget=600_000, name="free meets alloc of buddy")
+    await drain_pool(env)
+    seen = {"free first": [], "alloc first": []}
+
+    same_cycle = {"free first": 0, "alloc first": 0}
+
+    for order in race_orders(env):
+        # Both streams take each role, so a same-cycle pair meets the arbiter both ways
+        for offset, stream in [(offset, 0) for offset in OFFSETS] + [(0, 1 % env.streams)]:
+            block, buddy = await carve(env, order)
+            free, alloc = await race(env, Request(Op.FREE, order=order, page=block), Request(Op.ALLOC, order=order), offset, stream)
+            gap = abs(alloc.accept_cycle - free.accept_cycle)
+            if offset == 0 and env.streams > 1:
+                same_cycle["free first" if first_of(free, alloc) is free else "alloc first"] += 1
+            env.expect(free, Status.OK)
+            if first_of(free, alloc) is free:
+                # The free merges with the buddy and the allocation splits the result
+                env.expect(alloc, Status.OK, [block])
+                seen["free first"].append(gap)
+            else:
+                env.expect(alloc, Status.OK, [buddy])
+                if block not in env.model.free_blocks(order):
+                    env.fail(f"free of {block} merged with its buddy {buddy}, which an older allocation took")
+                seen["alloc first"].append(gap)
+            await env.check_free_counts()
+            await drain_pool(env)
+
+    # The front end may hold a request back, so consecutive acceptance is
+    # reported and not required. Both orders must occur.
+    dut._log.info("acceptance gaps seen: %s", seen)
+    # The arbiter may favour one kind, so a missing order is reported, not failed
+    dut._log.info("pairs presented in the same cycle, by acceptance order: %s", same_cycle)
+    for case, gaps in seen.items():
+        if not gaps:
+            env.fail(f"no attempt was accepted with the {case}")
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_free_then_alloc_needs_merge(dut):
+    """The allocation can only be served by the block that the free merges."""
+    env = await Env.create(dut, seed=32, budget=600_000, name="free then alloc needs merge")
+    await drain_pool(env)
+    build = env.build
+
+    for order in race_orders(env):
+        for offset in OFFSETS:
+            # Only the buddy of block is free, at order k, and nothing larger
+            block, buddy = await carve(env, order)
+            await drain_pool(env)
+            env.expect(await env.do(Request(Op.FREE, order=order, page=buddy)), Status.OK)
+            free, alloc = await race(env, Request(Op.FREE, order=order, page=block), Request(Op.ALLOC, order=order + 1), offset)
+            env.expect(free, Status.OK)
+            if first_of(free, alloc) is free:
+                env.expect(alloc, Status.OK, [block])
+            else:
+                env.expect(alloc, Status.NO_SPACE, [])
+            await drain_pool(env)
+
+        # Exhaustion at order k while a larger block is mid-coalesce
+        block, buddy = await carve(env, order)
+        env.expect(await env.do(Request(Op.ALLOC, order=order)), Status.OK, [buddy])
+        await drain_pool(env)
+        one = env.send(Request(Op.FREE, order=order, page=block, gap=0), 0)
+        two = env.send(Request(Op.FREE, order=order, page=buddy, gap=0), 1 % env.streams)
+        three = env.send(Request(Op.ALLOC, order=order, gap=1 if env.streams > 1 else 0), 2 % env.streams)
+        await env.settle()
+        env.expect(one, Status.OK)
+        env.expect(two, Status.OK)
+        if three.sequence > max(one.sequence, two.sequence):
+            env.expect(three, Status.OK, [block])
+        await env.check_free_counts()
+        await drain_pool(env)
+
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_free_judged_before_younger_alloc(dut):
+    """A free of a free block next to an allocation that takes that block."""
+    env = await Env.create(dut, seed=33, budget=600_000, name="free judged before younger alloc")
+    await drain_pool(env)
+    top = env.build.max_order - 1
+
+    for offset in OFFSETS:
+        page = sorted(p for p, o in env.model.live.items() if o == top)[0]
+        env.expect(await env.do(Request(Op.FREE, order=top, page=page)), Status.OK)
+        free, alloc = await race(env, Request(Op.FREE, order=top, page=page), Request(Op.ALLOC, order=top), offset)
+        env.expect(alloc, Status.OK, [page])
+        if first_of(free, alloc) is free:
+            env.expect(free, Status.NOT_ALLOCATED)
+        else:
+            env.expect(free, Status.OK)
+        await drain_pool(env)
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_free_below_queue_head(dut):
+    """A free below the lowest free block, then allocations."""
+    env = await Env.create(dut, seed=34, budget=100_000, name="free below queue head")
+    build = env.build
+
+    tickets = [env.send(Request(Op.BATCH, order=0, count=BATCH_MAX), i % env.streams) for i in range(8)]
+    await env.settle()
+    pages = sorted(p for t in tickets for p in t.pages)
+    for index in (2, 70, 5):
+        # Below every free order-0 block, with a live buddy so that it stays at order 0
+        free = env.model.free_blocks(0)
+        candidates = [p for p in pages if env.model.live.get(p) == 0 and env.model.live.get(p ^ 1) == 0 and (not free or p < free[0])]
+        if not candidates:
+            env.fail("no allocated order-0 block lies below the free order-0 blocks")
+        page = candidates[min(index, len(candidates) - 1)]
+        env.expect(await env.do(Request(Op.FREE, order=0, page=page)), Status.OK)
+        ticket = await env.do(Request(Op.ALLOC, order=0))
+        env.expect(ticket, Status.OK, [page])
+        tkv_cover.hit("review.R1")
+
+    # Allocate a block, then free its buddy in the next cycle
+    for order in range(build.max_order - 1):
+        ticket = await env.do(Request(Op.BATCH, order=order, count=2))
+        low, high = ticket.pages
+        if high == low ^ (1 << order):
+            env.expect(await env.do(Request(Op.FREE, order=order, page=low)), Status.OK)
+            alloc = env.send(Request(Op.ALLOC, order=order, gap=0), 0)
+            free = env.send(Request(Op.FREE, order=order, page=high, gap=1), 1 % env.streams)
+            await env.settle()
+            if alloc.sequence < free.sequence:
+                env.expect(alloc, Status.OK, [low])
+                env.expect(free, Status.OK)
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_frees_back_to_back_all_streams(dut):
+    """Every stream frees without a gap, with the free latency measured."""
+    env = await Env.create(dut, seed=35, budget=100_000, name="frees back to back")
+
+    for order in (0, 3):
+        tickets = [env.send(Request(Op.BATCH, order=order, count=BATCH_MAX), i % env.streams) for i in range(2 * env.streams)]
+        await env.settle()
+        blocks = [p for t in tickets for p in t.pages]
+        env.set_gaps(0, 0)
+        for index, page in enumerate(blocks):
+            env.send(Request(Op.FREE, order=order, page=page), index % env.streams)
+        await env.settle()
+        if not env.model.is_initial():
+            env.fail("frees did not restore the initial pool")
+        await env.check_free_counts()
+
+    # A batch, a free of an unrelated order-3 block and an order-1 allocation
+    order3 = await env.do(Request(Op.ALLOC, order=3))
+    batch = env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    free = env.send(Request(Op.FREE, order=3, page=order3.pages[0], gap=1), 1 % env.streams)
+    alloc = env.send(Request(Op.ALLOC, order=1, gap=2), 2 % env.streams)
+    await env.settle()
+    dut._log.info(
+        "batch, free, alloc latencies %d, %d, %d cycles (accepted at %d, %d, %d)",
+        batch.latency,
+        free.latency,
+        alloc.latency,
+        batch.accept_cycle,
+        free.accept_cycle,
+        alloc.accept_cycle,
+    )
+    await env.free_all()
+    await env.finish()
 
 
 def pair(env: Env, first: Request, second: Request, offset: int) -> tuple[Ticket, Ticket]:
@@ -338,47 +533,6 @@ async def test_batch_not_starved(dut):
 
 
 @tkv_test()
-async def test_chained_frees(dut):
-    """Frees from every stream back to back over one 256-page region, so
-    merges chain through each other."""
-    env = await Env.create(dut, seed=65, budget=600_000, name="chained frees")
-    build = env.build
-    top = build.max_order - 1
-    rng = random.Random(651)
-    await drain_pool(env)
-    span = max(256, 1 << top)
-    base = usable_region(env, span)
-
-    for round_index in range(6 if build.num_pages <= 1 << 14 else 2):
-        # Mixed orders over the region
-        order = 0 if round_index % 3 == 0 else None
-        await make_region(env, base, span, top)
-        shape = []
-        page = base
-        while page < base + span:
-            level = order if order is not None else rng.randrange(min(4, top + 1))
-            level = min(level, (page & -page).bit_length() - 1 if page else top)
-            shape.append((page, level))
-            page += 1 << level
-        for page, level in shape:
-            await make_live(env, page, level)
-        rng.shuffle(shape)
-        env.set_gaps(0, 0)
-        frees = [env.send(Request(Op.FREE, order=level, page=page), lane(env, index)) for index, (page, level) in enumerate(shape)]
-        await env.settle()
-        for top_page in range(base, base + span, 1 << top):
-            if top_page not in env.model.free_blocks(top):
-                env.fail(f"the region did not merge back to the top-order block at {top_page}")
-        cycles = sorted(t.accept_cycle for t in frees)
-        if env.streams > 1 and len(frees) >= 16 and cycles[-1] - cycles[0] < 2 * len(frees):
-            tkv_cover.hit("review.S5")
-        await env.check_free_counts()
-        await drain_pool(env)
-    await env.restart()
-    await env.finish()
-
-
-@tkv_test()
 async def test_free_wrong_order_pair(dut):
     """A live order-2 block at page 64, freed at order 0 and at order 2 one
     cycle apart, and the mirror case with a younger allocation."""
@@ -427,107 +581,253 @@ async def test_free_wrong_order_pair(dut):
     await env.finish()
 
 
-def late_frees(env: Env, tickets: list[Ticket]) -> list[str]:
-    """Order-0 frees accepted from the third cycle of the turn of a held
-    allocation among the tickets up to its acceptance. The turn start is taken
-    as measure_turn_holds takes it."""
-    history = [t for t in env.scoreboard.history if t.accept_cycle is not None]
-    wanted = {id(t) for t in tickets}
-    # A request that waits for nothing is accepted within this many cycles of the turn
-    unheld = 3 + env.streams - 1
-    found = []
-    previous = None
-    for ticket in sorted((t for t in history if t.request.op in (Op.ALLOC, Op.BATCH)), key=lambda t: t.sequence):
-        if id(ticket) in wanted and ticket.present_cycle is not None:
-            start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
-            if ticket.accept_cycle - start > unheld:
-                found += [
-                    f"{other.request.describe()} on stream {other.stream} at cycle {other.accept_cycle}, "
-                    f"{other.accept_cycle - start} cycles into the turn of {ticket.request.describe()}"
-                    for other in history
-                    if other.request.op == Op.FREE and other.request.order == 0 and start + 3 <= other.accept_cycle < ticket.accept_cycle
-                ]
-        previous = ticket.accept_cycle
-    return found
+@tkv_test()
+async def test_exhaustion_during_coalesce(dut):
+    """Allocations at an exhausted order right behind the two frees that refill it."""
+    env = await Env.create(dut, seed=53, budget=600_000, name="exhaustion during coalesce")
+    top = env.build.max_order - 1
+    orders = sorted({0, 1, top // 2, top - 1})
+    gaps = (0, 1, 2)
+    distances = []
+    early = 0
 
+    for order in orders:
+        for variant in ("one order up", "to the top"):
+            if variant == "to the top" and order + 1 == top:
+                continue
+            for gap in gaps:
+                await reset_pool(env)
+                low, high = await live_buddies(env, order)
+                target = order + 1
+                if variant == "to the top":
+                    # Every split remainder of the top block is free, so the merge runs to the top
+                    target = top
+                    tails = [low + (1 << level) for level in range(order + 1, top)]
+                    for index, (level, page) in enumerate(zip(range(order + 1, top), tails)):
+                        if env.model.live.get(page) != level:
+                            env.fail(f"the split remainder at page {page} is not live at order {level}")
+                        env.send(Request(Op.FREE, order=level, page=page), lane(env, index))
+                    await env.settle()
+                    for level, page in zip(range(order + 1, top), tails):
+                        if env.model.free_blocks(level) != [page]:
+                            env.fail(f"the split remainder at page {page} is not the only free order-{level} block")
+                if env.model.capacity(target):
+                    env.fail(f"order {target} is not exhausted before the frees")
 
-@tkv_test(not_run=lambda build: "frees on other streams need two streams or more" if build.num_streams < 2 else None)
-async def test_refill_under_frees(dut):
-    """Allocations at order 0 that need a refill from one free page per leaf
-    word, while the other streams free order-0 blocks with live buddies in
-    every cycle, so that every free probes the order-0 map. Once an allocation
-    is held, no such free may be accepted until it is."""
-    env = await Env.create(dut, seed=67, budget=600_000, name="refill under frees")
-    build = env.build
-    await drain_pool(env)
+                one = env.send(Request(Op.FREE, order=order, page=low, gap=0), lane(env, 0))
+                two = env.send(Request(Op.FREE, order=order, page=high, gap=0), lane(env, 1))
+                alloc = env.send(Request(Op.ALLOC, order=target, gap=stagger(env, 1) + gap), lane(env, 2))
+                again = env.send(Request(Op.ALLOC, order=target, gap=stagger(env, 1) + gap), lane(env, 3))
+                await env.settle()
+                dut._log.info("order %d %s, gap %d: %s", order, variant, gap, timeline([one, two, alloc, again]))
 
-    # Order-0 blocks to free, in the highest unreserved 1024 pages
-    span = 1024
-    base = next(
-        (b for b in range(build.num_pages - span, -1, -span) if not any(env.model.is_reserved(p) for p in range(b, b + span))),
-        None,
+                env.expect(one, Status.OK)
+                env.expect(two, Status.OK)
+                merged = max(one.sequence, two.sequence)
+                first, second = sorted([alloc, again], key=lambda t: t.sequence)
+                if first.sequence > merged:
+                    # The merged block exists, so the allocation must find it
+                    env.expect(first, Status.OK, [low])
+                    env.expect(second, Status.NO_SPACE, [])
+                    distances.append(first.accept_cycle - max(one.accept_cycle, two.accept_cycle))
+                else:
+                    early += 1
+                    env.expect(first, Status.NO_SPACE, [])
+                    if second.sequence > merged:
+                        env.expect(second, Status.OK, [low])
+                await env.check_free_counts()
+
+    dut._log.info(
+        "allocations after the second free: %d, accepted %s cycles after it; before it: %d",
+        len(distances),
+        sorted(set(distances)),
+        early,
     )
-    if base is None:
-        env.fail(f"no unreserved run of {span} pages")
-    await make_region(env, base, span, 0)
-    spare = [base + 2 * i + 1 for i in range(span // 2)]
-    scattered = await leaf_word_pool(env, base, avoid=(base, base + span))
-    if len(scattered) < 3 * BATCH_MAX:
-        env.fail(f"only {len(scattered)} leaf words below page {base} could be given a free page")
+    if not distances:
+        env.fail("no allocation was accepted after both frees")
+    await env.free_all()
+    await env.finish()
 
-    variants = (
-        ("batch behind a batch", [Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0)]),
-        ("alloc behind a batch", [Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), Request(Op.ALLOC, order=0, gap=0)]),
-    )
-    for name, requests in variants:
-        # Frees on every other stream, back to back, until the allocations are in
-        state = {"stop": False}
 
-        def source(stream: int, state=state):
-            if state["stop"] or not spare:
-                env.drivers[stream].source = None
-                return None
-            return Request(Op.FREE, order=0, page=spare.pop(0), gap=0)
+@tkv_test()
+async def test_frees_behind_batch(dut):
+    """Every stream frees back to back right behind a batch."""
+    env = await Env.create(dut, seed=56, budget=300_000, name="frees behind a batch")
+    top = env.build.max_order - 1
+    behind = {"older blocks": [], "the batch's own blocks": []}
 
-        for stream in range(1, env.streams):
-            env.drivers[stream].source = source
-        await env.cycles(8)
-        tickets = [env.send(request, 0) for request in requests]
-        while tickets[-1].accept_cycle is None:
-            await env.cycles(1)
-        state["stop"] = True
+    for order in sorted({0, min(3, top)}):
+        owned = []
+        for stream in range(env.streams):
+            owned.append(env.send(Request(Op.BATCH, order=order, count=4), stream))
         await env.settle()
+        pages = [p for t in owned for p in t.pages]
 
-        held = tickets[-1]
-        # Frees presented on the other streams while the allocation waited
-        frees = [
-            t
-            for t in env.scoreboard.history
-            if t.request.op == Op.FREE and t.stream != 0 and t.present_cycle < held.accept_cycle and t.accept_cycle >= held.present_cycle
-        ]
-        for ticket in tickets:
-            env.expect(ticket, Status.OK)
-        for ticket in frees:
-            env.expect(ticket, Status.OK)
-        bound = turn_hold_bound(env.streams, build.max_order, [leaf_word_refill(build.num_pages)], table=True)
-        env.measure_turn_holds(tickets, bound, name)
-        # Once held at order 0, no free that probes it may enter, apart from
-        # those granted before the wait was known
-        late = late_frees(env, tickets)
-        if late:
-            env.fail(f"{name}: {len(late)} order-0 frees were accepted while the allocation waited, first {late[0]}")
-        dut._log.info(
-            "%s: %s held %d cycles at the port while %d frees were presented, answered %d cycles after acceptance",
-            name,
-            held.request.describe(),
-            held.port_hold,
-            len(frees),
-            held.latency,
-        )
-        if not spare:
-            env.fail("the frees ran out before the allocation was accepted, so the hold under frees was not bounded by the test")
-        if held.port_hold and len(frees) >= 3:
-            tkv_cover.hit("review.T9")
+        for case in behind:
+            snapshot = free_state(env.model)
+            if case == "older blocks":
+                targets = pages
+            else:
+                targets = clone(env).apply(Op.BATCH, order, BATCH_MAX, 0)[1]
+            batch = env.send(Request(Op.BATCH, order=order, count=BATCH_MAX, gap=0), 0)
+            frees = []
+            for index, page in enumerate(targets):
+                stream = lane(env, index)
+                first_on_stream = index < env.streams and stream != 0
+                gap = 1 if first_on_stream else 0
+                frees.append(env.send(Request(Op.FREE, order=order, page=page, gap=gap), stream))
+            await env.settle()
+
+            env.expect(batch, Status.OK)
+            after = [t for t in frees if t.sequence > batch.sequence]
+            if not after:
+                env.fail(f"no free of {case} was accepted after the batch")
+            for ticket in after:
+                env.expect(ticket, Status.OK)
+            latencies = [t.latency for t in after]
+            behind[case].extend(latencies)
+            spread = max(t.accept_cycle for t in frees) - batch.accept_cycle
+            dut._log.info(
+                "order %d, frees of %s: batch latency %d, %d of %d frees accepted within %d cycles after it, "
+                "free latency %s, target %d",
+                order,
+                case,
+                batch.latency,
+                len(after),
+                len(frees),
+                spread,
+                summary(latencies),
+                free_bound(env.build.max_order),
+            )
+            if case == "the batch's own blocks" and len(after) == len(frees):
+                if free_state(env.model) != snapshot:
+                    env.fail("freeing every block of the batch did not restore the free blocks seen before it")
+            await env.check_free_counts()
+        await env.free_all()
+
+    for case, latencies in behind.items():
+        dut._log.info("free latency behind a batch, %s: %s, target %d", case, summary(latencies), free_bound(env.build.max_order))
+    await env.finish()
+
+
+# Cycles by which the lower batch is presented after the higher one, and
+# whether the two swap streams. Presented together, the round robin decides
+# which goes first, so both stream assignments are tried.
+BATCH_PLACES = ((0, False), (0, True), (1, False), (2, True))
+
+
+async def lay_out(env: Env, low: int, low_blocks: int, high: int, high_blocks: int) -> None:
+    """On a drained pool, exactly the given numbers of free blocks at the two
+    orders, each with a live buddy, and nothing else free."""
+    build = env.build
+    low_span = 2 * low_blocks << low
+    high_span = 2 * high_blocks << high
+    size = 1 << (max(low_span, high_span) - 1).bit_length()
+    base = usable_region(env, 2 * size)
+    await make_region(env, base, low_span, low)
+    await make_region(env, base + size, high_span, high)
+    pages = [(base + (2 * i << low), low) for i in range(low_blocks)]
+    pages += [(base + size + (2 * i << high), high) for i in range(high_blocks)]
+    for index, (page, order) in enumerate(pages):
+        env.send(Request(Op.FREE, order=order, page=page), lane(env, index))
+    await env.settle()
+    counts = [env.model.free_count(m) for m in range(build.max_order)]
+    expected = [0] * build.max_order
+    expected[low] += low_blocks
+    expected[high] += high_blocks
+    if counts != expected:
+        env.fail(f"the layout left free counts {counts}, expected {expected}")
+
+
+def batch_behind_batch(env: Env, high: Request, low: Request, offset: int, swap: bool) -> tuple[Ticket, Ticket]:
+    """The higher batch and the lower one offset cycles later on streams 0
+    and 1, or on 1 and 0 when swapped, or back to back on one stream."""
+    if env.streams == 1:
+        high.gap = low.gap = 0
+        return env.send(high, 0), env.send(low, 0)
+    high.gap = max(0, -offset)
+    low.gap = max(0, offset)
+    return env.send(high, int(swap)), env.send(low, int(not swap))
+
+
+@tkv_test()
+async def test_batch_refused_behind_higher_batch(dut):
+    """A batch that takes the last blocks of a higher order, and in the next
+    cycle a lower batch that only those blocks could have served. One layout
+    leaves exactly enough for the lower batch, which must then be served."""
+    env = await Env.create(dut, seed=101, budget=400_000, name="batch refused behind higher batch")
+    top = env.build.max_order - 1
+    high_order = min(3, top)
+    # Free blocks at the lower and the higher order, the higher batch's count
+    # and the lower one's. The last layout leaves exactly enough behind.
+    layouts = (
+        (0, 8, high_order, 4, 4, 16),
+        (1, 1, 2, 2, 2, 4),
+        (0, 0, top, 1, 1, 2),
+        (0, 8, high_order, 4, 3, 16),
+    )
+    behind = {}
+
+    for low, low_blocks, high, high_blocks, taken, wanted in layouts:
+        name = f"batch of {taken} at order {high}, then of {wanted} at order {low}"
+        await drain_pool(env)
+        if low_blocks:
+            await lay_out(env, low, low_blocks, high, high_blocks)
+        else:
+            tops = top_blocks(env)[:high_blocks]
+            for index, page in enumerate(tops):
+                env.send(Request(Op.FREE, order=high, page=page), lane(env, index))
+            await env.settle()
+        capacity = env.model.capacity(low)
+        left = capacity - (taken << (high - low))
+        refused = left < wanted
+        if capacity < wanted or not 0 <= left <= BATCH_MAX:
+            env.fail(f"layout at orders {low} and {high} gives capacity {capacity} for a batch of {wanted}")
+        if refused:
+            behind[name] = 0
+        # Quiet cycles so that the walkers have queued every free block
         await env.check_free_counts()
+        await env.cycles(64)
+
+        for offset, swap in BATCH_PLACES:
+            hits = tkv_cover.COVERAGE.hits["review.T10"]
+            first, second = batch_behind_batch(
+                env, Request(Op.BATCH, order=high, count=taken), Request(Op.BATCH, order=low, count=wanted), offset, swap
+            )
+            await env.settle()
+            detail = timeline([first, second])
+            dut._log.info("offset %d%s: %s", offset, ", streams swapped" if swap else "", detail)
+            if second.sequence > first.sequence:
+                env.expect(first, Status.OK)
+                env.expect(second, Status.NO_SPACE if refused else Status.OK)
+                if refused and second.accept_cycle == first.accept_cycle + 1:
+                    behind[name] += 1
+                    if tkv_cover.COVERAGE.hits["review.T10"] == hits:
+                        env.fail(f"the refused batch right behind the higher batch was not counted: {detail}")
+
+            # Nothing of the refused batch is left behind
+            tickets = [first, second]
+            if second.sequence > first.sequence and refused and left:
+                rest = await env.do(Request(Op.BATCH, order=low, count=left), 1 % env.streams)
+                over = await env.do(Request(Op.ALLOC, order=low), 0)
+                env.expect(rest, Status.OK)
+                env.expect(over, Status.NO_SPACE, [])
+                tickets += [rest, over]
+            await env.check_free_counts()
+
+            # Everything back, for the next offset
+            given = [(p, t.request.order) for t in tickets if t.status == Status.OK for p in t.pages]
+            for index, (page, order) in enumerate(given):
+                env.send(Request(Op.FREE, order=order, page=page), lane(env, index))
+            await env.settle()
+            counts = [env.model.free_count(m) for m in range(env.build.max_order)]
+            if env.model.capacity(low) != capacity:
+                env.fail(f"the blocks taken at offset {offset} did not come back: free counts {counts}")
+            await env.cycles(64)
+
+    dut._log.info("refused batches accepted in the cycle right after the higher batch: %s", behind)
+    missed = [name for name, count in behind.items() if not count]
+    if missed:
+        env.fail(f"no lower batch was accepted in the cycle after the higher batch, so the case was never made: {', '.join(missed)}")
     await env.restart()
     await env.finish()

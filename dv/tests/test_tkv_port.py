@@ -1,19 +1,32 @@
-"""Request port rules at the top level: initialization time, the allocation turn and holds."""
+"""Request port rules at the top level: the allocation turn, holds, response slots and lone-stream grants."""
 
 from __future__ import annotations
 
 import random
-from collections import Counter
+from collections import Counter, deque
+from typing import Optional
 
-from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
-from tkv_helpers import make_region, usable_region
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tkv_apb import RegisterPort
+from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, TestbenchError, Ticket, tkv_test
+from tkv_helpers import free_blocks, make_region, ordered, usable_region
 from tkv_model import BuddyModel, Op, Status
-from tkv_traffic import RandomTraffic, drain_pool
+from tkv_targets import ALLOC_BOUND, free_bound, idle_drain_bound, level1_word_refill, turn_hold_bound
+from tkv_traffic import RandomTraffic, StreamSource, drain_pool, order_weights, top_blocks
 
 ADDR_CTRL = 0x00C
+
+
 ADDR_RSV_BASE = 0x040
+
+
 ADDR_RSV_COUNT = 0x060
+
+
 CTRL_REINIT = 1 << 0
+
 
 # The turn is taken from the registered inputs, the grant and one FREE
 # granted in the cycle in which a wait starts
@@ -322,4 +335,739 @@ async def test_port_reinit_behind_requests(dut):
     await env.check_free_counts()
     dut._log.info("reserved ranges %s: %d initial blocks, busy for %d cycles", ranges, len(env.model.initial_blocks), env.init_cycles[-1])
     await env.restart()
+    await env.finish()
+
+
+# Entries of one order's free queue
+QUEUE_DEPTH = 16
+
+
+def timeline(tickets: list[Ticket]) -> str:
+    return "; ".join(
+        f"{t.request.describe()} presented {t.present_cycle}, accepted {t.accept_cycle}, latency {t.latency}" for t in tickets
+    )
+
+
+async def give_back(env: Env, tickets: list[Ticket]) -> None:
+    """Free every block the tickets allocated and wait for the queues to refill."""
+    pages = [(page, t.request.order) for t in tickets if t.request.op != Op.FREE for page in t.pages]
+    for page, order in pages:
+        env.send(Request(Op.FREE, order=order, page=page), 0)
+    await env.settle()
+    await env.wait_idle()
+
+
+def _spare_room_not_run(build) -> Optional[str]:
+    # The last batch is accepted with the FREE and the first batch outstanding
+    if build.rsp_slots < 3:
+        return f"the last batch needs a third response slot, and RSP_SLOTS is {build.rsp_slots}"
+    return None
+
+
+@tkv_test(not_run=_spare_room_not_run)
+async def test_lone_batch_in_spare_room(dut):
+    """A FREE, a BATCH of c blocks at the top order taken on the repeat grant
+    that follows it, and a BATCH of 16 - c right behind. The top order has
+    at least 32 free blocks and every lower order at most 16. After the FREE
+    every queue can still give a full batch or holds every free block of
+    its order, and the last batch needs no more queue entries than the
+    first one left spare. The interface then gives the repeat in the cycle
+    after the FREE, one idle cycle after it, and the acceptance of the last
+    batch in the cycle after its valid rises."""
+    env = await Env.create(dut, seed=211, budget=200_000, name="lone batch in spare room")
+    build = env.build
+    top = build.max_order - 1
+
+    # Every order below the top is held whole in its queue, and the top queue is full
+    model = env.model
+    crowded = [order for order in range(top) if model.free_count(order) > QUEUE_DEPTH]
+    if crowded or model.free_count(top) < 2 * QUEUE_DEPTH:
+        env.fail(f"the pool does not fit the case: free counts {[model.free_count(o) for o in range(build.max_order)]}")
+
+    for first in range(1, BATCH_MAX):
+        second = QUEUE_DEPTH - first
+        held = await env.do(Request(Op.ALLOC, order=0))
+        env.expect(held, Status.OK)
+        await env.wait_idle()
+
+        free = env.send(Request(Op.FREE, order=0, page=held.pages[0], gap=0), 0)
+        batches = [env.send(Request(Op.BATCH, order=top, count=count, gap=0), 0) for count in (first, second)]
+        await env.settle()
+        tickets = [free] + batches
+        for ticket in tickets:
+            env.expect(ticket, Status.OK)
+        dut._log.info("batches of %d and %d: %s", first, second, timeline(tickets))
+
+        if batches[0].accept_cycle != free.accept_cycle + 1:
+            env.fail(f"the stream lost its ready after a FREE with every queue full or whole: {timeline(tickets)}")
+        if batches[1].present_cycle != batches[0].accept_cycle + 1:
+            env.fail(f"the testbench presented the second batch late: {timeline(tickets)}")
+        if batches[1].accept_cycle != batches[1].present_cycle + 1:
+            env.fail(
+                f"a lone BATCH of {second} with {second} spare entries left by the batch before it was not "
+                f"accepted in the cycle after its valid rose: {timeline(tickets)}"
+            )
+        await give_back(env, tickets)
+
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_lone_batch_behind_free_insert(dut):
+    """Sixteen free order-0 blocks, all queued, then a FREE of a seventeenth
+    below them, an ALLOC, and two batches at order 0 that need every free
+    block between them. The FREE's insert pushes the last queued block out
+    to the bitmap. With a gap of two or three cycles before the ALLOC the
+    insert lands while the ALLOC is in acceptance, and the second batch
+    comes right behind a repeat while the queue is one block short. The
+    port may hold that batch or let it wait inside for the walker, so only
+    the responses and the latency bounds are checked here."""
+    env = await Env.create(dut, seed=212, budget=400_000, name="lone batch behind free insert")
+    blocks = QUEUE_DEPTH + 1
+
+    # Seventeen free order-0 blocks with live buddies, then the lowest taken again
+    await drain_pool(env)
+    base = usable_region(env, 64)
+    await make_region(env, base, 2 * blocks, 0)
+    for index in range(blocks):
+        env.send(Request(Op.FREE, order=0, page=base + 2 * index + 1), 0)
+    await env.settle()
+    env.expect(await env.do(Request(Op.ALLOC, order=0)), Status.OK, [base + 1])
+    await env.wait_idle()
+
+    # The gap moves the ALLOC against the FREE's insert
+    for gap in range(6):
+        for first, second in ((8, 8), (4, 12), (14, 2)):
+            free = env.send(Request(Op.FREE, order=0, page=base + 1, gap=0), 0)
+            single = env.send(Request(Op.ALLOC, order=0, gap=gap), 0)
+            batches = [env.send(Request(Op.BATCH, order=0, count=count, gap=0), 0) for count in (first, second)]
+            await env.settle()
+            tickets = [free, single] + batches
+            for ticket in tickets:
+                env.expect(ticket, Status.OK)
+            dut._log.info("gap %d, batches of %d and %d: %s", gap, first, second, timeline(tickets))
+
+            await give_back(env, tickets)
+            env.expect(await env.do(Request(Op.ALLOC, order=0)), Status.OK, [base + 1])
+            await env.wait_idle()
+
+    await env.free_all()
+    await env.finish()
+
+
+# Drain time of one free map and the mark buffer of the order table, from
+# the port-hold bound H of the interface
+MAP_DRAIN_CYCLES = 16
+
+
+TABLE_DRAIN_CYCLES = 144
+
+
+def hold_bound(env: Env, order: int) -> int:
+    """H for a request of the order that waits at every order from its own
+    up, each for a free map drain, and for the order table. The tests keep
+    at most 16 free blocks per order, so every free block is queued and no
+    wait is a refill."""
+    build = env.build
+    previous = max(ALLOC_BOUND, free_bound(build.max_order))
+    orders = build.max_order - order
+    return 3 + (build.num_streams - 1) + orders * (previous + MAP_DRAIN_CYCLES) + previous + TABLE_DRAIN_CYCLES
+
+
+def watch_presentation(env: Env, streams: list[int]) -> dict[int, int]:
+    """First cycle in which each ticket of the streams was presented, by id."""
+    first: dict[int, int] = {}
+    for stream in streams:
+        driver = env.drivers[stream]
+
+        def present(present=driver.present):
+            ticket = present()
+            if ticket is not None and id(ticket) not in first:
+                first[id(ticket)] = env.cycle
+            return ticket
+
+        driver.present = present
+    return first
+
+
+def watch_slots(env: Env) -> list[tuple[int, int, Ticket]]:
+    """Requests outstanding on the stream at each acceptance, counted before
+    the accepting edge, where a response taken at that edge still counts."""
+    seen: list[tuple[int, int, Ticket]] = []
+    scoreboard = env.scoreboard
+
+    def on_accept(cycle: int, ticket: Ticket, accept=scoreboard.on_accept) -> None:
+        seen.append((cycle, len(scoreboard.expected[ticket.stream]), ticket))
+        accept(cycle, ticket)
+
+    scoreboard.on_accept = on_accept
+    return seen
+
+
+@tkv_test()
+async def test_alloc_among_free_flood(dut):
+    """Streams 1 to 6 present frees back to back for a long burst while
+    streams 0 and 7 take turns with allocations and batches."""
+    env = await Env.create(dut, seed=92, budget=400_000, name="alloc among free flood")
+    build = env.build
+    top = build.max_order - 1
+    rng = random.Random(921)
+    last = env.streams - 1
+    if env.streams >= 3:
+        allocating = [0, last]
+        flooding = list(range(1, last))
+    else:
+        allocating = [0]
+        flooding = [last]
+        dut._log.info("fewer than three streams, so stream %d frees and stream 0 allocates", last)
+    await drain_pool(env)
+
+    # Live order-0 and order-1 regions, with the buddies of every freed block kept live
+    base_low = usable_region(env, 64)
+    base_pairs = usable_region(env, 64, avoid=(base_low,))
+    await make_region(env, base_low, 64, 0)
+    await make_region(env, base_pairs, 64, 1)
+    supply_low = [base_low + 2 * i + 1 for i in range(12)]
+    burst_low = [base_low + 2 * i + 1 for i in range(12, 16)]
+    supply_pairs = [base_pairs + 4 * i + 2 for i in range(10)]
+    burst_pairs = [base_pairs + 4 * i + 2 for i in range(10, 16)]
+    tops = [page for page in top_blocks(env) if not any(page <= b < page + (1 << top) for b in (base_low, base_pairs))]
+    supply_top = tops[:8]
+    # Frees inside the top blocks that stay live find no block starting at their page
+    kept = tops[8:]
+    await free_blocks(env, supply_low, 0)
+    await free_blocks(env, supply_pairs, 1)
+    await free_blocks(env, supply_top, top)
+
+    # With the burst's frees in, no order may hold more than 16 free blocks
+    added = {0: len(burst_low), 1: len(burst_pairs)}
+    for order in range(build.max_order):
+        if env.model.free_count(order) + added.get(order, 0) > BATCH_MAX:
+            env.fail(f"order {order} has {env.model.free_count(order)} free blocks before the burst")
+    await env.check_free_counts()
+    await env.cycles(64)
+
+    # The flood, with the valid frees spread over its first two thirds
+    flood: deque[Request] = deque()
+    valid = [(page, 0) for page in burst_low] + [(page, 1) for page in burst_pairs]
+    rng.shuffle(valid)
+    total = 1500
+    places = set(rng.sample(range(total * 2 // 3), len(valid)))
+    for index in range(total):
+        if index in places:
+            page, order = valid.pop()
+        else:
+            offset = rng.randrange(1, 1 << top)
+            order = rng.randrange(min(top, (offset & -offset).bit_length()))
+            page = rng.choice(kept) + offset
+        flood.append(Request(Op.FREE, order=order, page=page, gap=0))
+
+    # Allocations, one presented at a time, so each holds the turn from its first valid cycle
+    plan: deque[Request] = deque()
+    shapes = [(Op.ALLOC, 0, 0), (Op.ALLOC, 1, 0), (Op.BATCH, 0, 2), (Op.BATCH, 1, 2), (Op.ALLOC, 2, 0), (Op.BATCH, top, 1)]
+    allocations_planned = 32
+    spacing = total // allocations_planned
+    for _ in range(allocations_planned):
+        op, order, count = rng.choice(shapes)
+        plan.append(Request(op, order=order, count=count, gap=rng.randrange(16, 40)))
+    turn = {"index": 0, "since": 0}
+
+    def flood_source(stream: int):
+        # A lone stream puts an allocation between every few frees
+        if stream in allocating:
+            turn["since"] += 1
+            if plan and turn["since"] >= spacing:
+                turn["since"] = 0
+                request = plan.popleft()
+                request.gap = 0
+                return request
+        if not flood:
+            env.drivers[stream].source = None
+            return None
+        return flood.popleft()
+
+    def alloc_source(stream: int):
+        if not plan:
+            env.drivers[stream].source = None
+            return None
+        others = [s for s in allocating if s != stream]
+        if allocating[turn["index"]] != stream or any(env.drivers[s].current is not None or env.drivers[s].queue for s in others):
+            return None
+        turn["index"] = (turn["index"] + 1) % len(allocating)
+        return plan.popleft()
+
+    first_valid = watch_presentation(env, allocating)
+    start = len(env.scoreboard.history)
+    for stream in flooding:
+        env.drivers[stream].source = flood_source
+    for stream in allocating:
+        if stream not in flooding:
+            env.drivers[stream].source = alloc_source
+    await env.settle()
+
+    tickets = env.scoreboard.history[start:]
+    allocations = [t for t in tickets if t.request.op != Op.FREE]
+    frees = [t for t in tickets if t.request.op == Op.FREE]
+    if len(allocations) != allocations_planned or len(frees) != total:
+        env.fail(f"{len(allocations)} allocations and {len(frees)} frees accepted, expected {allocations_planned} and {total}")
+    flood_end = max(t.accept_cycle for t in frees)
+    worst = None
+    for ticket in allocations:
+        hold = ticket.accept_cycle - first_valid[id(ticket)]
+        bound = hold_bound(env, ticket.request.order)
+        if worst is None or hold - bound > worst[0] - worst[1]:
+            worst = (hold, bound, ticket)
+    hold, bound, ticket = worst
+    during = sum(t.accept_cycle <= flood_end for t in allocations)
+    statuses = {status.name: sum(t.expected_status == status for t in allocations) for status in Status}
+    dut._log.info(
+        "%d frees over %d cycles, %d of %d allocations accepted during them, statuses %s, worst hold %d against H %d",
+        len(frees),
+        flood_end - frees[0].accept_cycle,
+        during,
+        allocations_planned,
+        {k: v for k, v in statuses.items() if v},
+        hold,
+        bound,
+    )
+    env.measure(
+        "allocation hold",
+        hold,
+        bound,
+        f"{ticket.request.describe()} on stream {ticket.stream} presented at {first_valid[id(ticket)]} and accepted at {ticket.accept_cycle}",
+    )
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_lone_stream_slots_full(dut):
+    """One stream presents allocations back to back with its responses not
+    taken, first on the fresh pool and then with a small order stocked."""
+    env = await Env.create(dut, seed=93, budget=200_000, name="lone stream slots full")
+    build = env.build
+    slots = build.rsp_slots
+    top = build.max_order - 1
+    accepts = watch_slots(env)
+
+    async def held_run(name: str, order: int, count: int) -> None:
+        first = len(accepts)
+        env.set_backpressure([0.0] + [1.0] * (env.streams - 1))
+        tickets = [env.send(Request(Op.ALLOC, order=order, gap=0), 0) for _ in range(count)]
+        await env.cycles(200)
+        held = [t for t in tickets if t.accept_cycle is not None]
+        env.set_backpressure([1.0] * env.streams)
+        await env.settle()
+
+        run = accepts[first:]
+        over = [(cycle, outstanding) for cycle, outstanding, ticket in run if ticket.stream == 0 and outstanding >= slots]
+        if over:
+            cycle, outstanding = over[0]
+            env.fail(f"{name}: stream 0 was accepted at cycle {cycle} with {outstanding} requests outstanding, RSP_SLOTS is {slots}")
+        cycles = [t.accept_cycle for t in ordered(tickets)]
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        dut._log.info("%s: %d of %d accepted while responses were held, acceptance gaps %s", name, len(held), count, gaps)
+        if len(held) < slots:
+            dut._log.warning("%s: only %d of RSP_SLOTS %d were accepted with responses held", name, len(held), slots)
+        taken = [t.taken_cycle for t in ordered(tickets)]
+        if any(b <= a for a, b in zip(taken, taken[1:])) or not all(t.done for t in tickets):
+            env.fail(f"{name}: responses were not each taken once in acceptance order: {taken}")
+
+    # Fresh pool, at the smallest and the top order
+    for order in sorted({0, top}):
+        await held_run(f"fresh pool, order {order}", order, slots + 3)
+    await env.check_free_counts()
+
+    # Only order 0 has free blocks, at most 16, so every queue holds every free block
+    await drain_pool(env)
+    base = usable_region(env, 64)
+    await make_region(env, base, 32, 0)
+    stock = min(BATCH_MAX, slots + 4)
+    await free_blocks(env, [base + 2 * i + 1 for i in range(stock)], 0)
+    await env.check_free_counts()
+    await env.cycles(64)
+    start = len(env.scoreboard.history)
+    await held_run(f"order 0 stocked with {stock}", 0, stock)
+    for ticket in env.scoreboard.history[start:]:
+        env.expect(ticket, Status.OK)
+
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_lone_batch_after_repeat(dut):
+    """A lone stream gets a repeat grant after a request that claims nothing
+    at order 0, and the request taken on the repeat is a batch of 16 there,
+    whose claim reaches the port a cycle late. The batch right behind it
+    needs the same 16 queue entries, so it must wait at the port for the
+    walker and still be answered within the bound after its acceptance."""
+    env = await Env.create(dut, seed=97, budget=300_000, name="lone batch after repeat")
+
+    # Forty free order-0 blocks with live buddies, nothing free above order 0
+    await drain_pool(env)
+    blocks = 40
+    base = usable_region(env, 128)
+    await make_region(env, base, 2 * blocks, 0)
+    await free_blocks(env, [base + 2 * i + 1 for i in range(blocks)], 0)
+    await env.check_free_counts()
+    await env.cycles(64)
+
+    # An allocation of order 1, then two batches of 16 at order 0, back to back
+    start = len(env.scoreboard.history)
+    env.send(Request(Op.ALLOC, order=1, gap=0), 0)
+    for _ in range(2):
+        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 0)
+    await env.settle()
+    tickets = env.scoreboard.history[start:]
+    cycles = [t.accept_cycle for t in tickets]
+    dut._log.info("accepted at cycles %s, latencies %s", cycles, [t.latency for t in tickets])
+    for ticket in tickets[1:]:
+        env.expect(ticket, Status.OK)
+
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_response_slots(dut):
+    """A stream whose responses are not taken stops at RSP_SLOTS, and the others go on."""
+    env = await Env.create(dut, seed=43, budget=40_000, name="response slots")
+    build = env.build
+    blocked = 0
+    env.set_backpressure([0.0] + [1.0] * (env.streams - 1))
+    held = [env.send(Request(Op.ALLOC, order=0), blocked) for _ in range(build.rsp_slots + 3)]
+    others = [env.send(Request(Op.ALLOC, order=1), s) for s in range(1, env.streams) for _ in range(4)]
+    await env.cycles(200)
+
+    accepted = sum(t.accept_cycle is not None for t in held)
+    if accepted != build.rsp_slots:
+        env.fail(f"stream {blocked} had {accepted} requests accepted with no response taken, RSP_SLOTS is {build.rsp_slots}")
+    for ticket in others:
+        if not ticket.done:
+            env.fail(f"stream {ticket.stream} was held back by the blocked stream: {ticket.request.describe()} not answered")
+
+    env.set_backpressure([1.0] * env.streams)
+    await env.settle()
+
+    # Every stream blocked at once fills its slots, then all are released
+    env.set_backpressure([0.0] * env.streams)
+    held = [env.send(Request(Op.ALLOC, order=0), s) for s in range(env.streams) for _ in range(build.rsp_slots + 1)]
+    await env.cycles(100)
+    for s in range(env.streams):
+        accepted = sum(t.accept_cycle is not None for t in held if t.stream == s)
+        if accepted != build.rsp_slots:
+            env.fail(f"stream {s} had {accepted} requests accepted with every stream blocked, RSP_SLOTS is {build.rsp_slots}")
+    env.set_backpressure([1.0] * env.streams)
+    await env.settle()
+    await env.free_all()
+    await env.finish()
+
+
+# A rebuild is written this long before it is wanted, so that the APB access
+# can be placed on its cycle
+WRITE_LEAD = 16
+
+
+class Rebuilds:
+    """CTRL.REINIT writes on chosen cycles, with the stop of acceptance
+    checked from the ports and the cycles that H leaves out."""
+
+    def __init__(self, env: Env, seed: int):
+        self.env = env
+        self.port = RegisterPort(env, seed)
+        # (write cycle, first cycle with a ready after the rebuild)
+        self.windows: list[tuple[int, int]] = []
+        self.last_write: Optional[int] = None
+
+    def start(self, at: int):
+        return cocotb.start_soon(self.port.write(ADDR_CTRL, CTRL_REINIT, at=at))
+
+    def written(self, cycle: int) -> None:
+        """Requests accepted up to the write ran on the old pool, and the
+        reserved ranges are unchanged, so the new pool is the build's."""
+        env = self.env
+        build = env.build
+        env.budget += env.init_budget()
+        env.note_reinit(cycle)
+        env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=build.reserved)
+        self.last_write = cycle
+
+    async def finish(self, write: int, what: str) -> int:
+        """Wait for the pool, check that no stream was ready or accepted from
+        the cycle after the write until the last STATUS read of INIT_BUSY 1,
+        and return the first cycle after that with any ready high. A ready
+        may wait for a valid, so with nothing presenting the rebuild ends
+        for H in the cycle after that read."""
+        env = self.env
+        timed = len(env.init_cycles)
+        await env.wait_init()
+        if len(env.init_cycles) == timed:
+            env.fail(f"{what}: the rebuild after the REINIT write of cycle {write} was not timed")
+        last_busy = env.init_last_busy
+        if last_busy is None:
+            env.fail(f"{what}: no STATUS read saw INIT_BUSY 1 after the REINIT write of cycle {write}")
+        for cycle in range(write + 1, last_busy + 1):
+            ready = self.port.req_ready.get(cycle)
+            if ready != 0:
+                env.fail(f"{what}: o_req_ready {ready} in cycle {cycle}, inside the rebuild written at cycle {write}")
+        early = [t for t in env.scoreboard.history if t.accept_cycle is not None and write < t.accept_cycle <= last_busy]
+        if early:
+            env.fail(f"{what}: {early[0].request.describe()} accepted at cycle {early[0].accept_cycle}, inside the rebuild written at cycle {write}")
+        start = env.cycle
+        cycle = last_busy + 1
+        while True:
+            while cycle not in self.port.req_ready:
+                if env.cycle - start > env.init_budget():
+                    env.fail(f"{what}: no stream was ready within {env.init_budget()} cycles of the end of the rebuild")
+                await RisingEdge(env.dut.i_clk)
+                env.raise_error()
+            if self.port.req_ready[cycle]:
+                break
+            if not presenting(env, cycle):
+                cycle = last_busy + 1
+                break
+            cycle += 1
+        self.windows.append((write, cycle))
+        env.last_progress = env.cycle
+        env.dut._log.info("%s: first ready in cycle %d, %d cycles after the last STATUS read of INIT_BUSY 1", what, cycle, cycle - last_busy)
+        return cycle
+
+    def left_out(self, first: int, last: int) -> int:
+        """Cycles from first up to last that H does not count."""
+        return sum(max(0, min(resume, last) - max(write, first)) for write, resume in self.windows)
+
+
+def presenting(env: Env, cycle: int) -> bool:
+    """Some stream presented a request in the given cycle."""
+    if any(driver.current is not None and driver.current.present_cycle <= cycle for driver in env.drivers):
+        return True
+    for ticket in reversed(env.scoreboard.history):
+        if ticket.accept_cycle is None or ticket.accept_cycle < cycle:
+            break
+        if ticket.present_cycle is not None and ticket.present_cycle <= cycle:
+            return True
+    return False
+
+
+def turn_holds(env: Env, rebuilds: Rebuilds, since: int) -> list[tuple[int, Ticket, int]]:
+    """Counted hold of every allocation accepted from the given cycle on, as
+    (hold, ticket, cycle the turn was taken). The turn is taken no earlier
+    than the presentation and the cycle after the previous allocation's
+    acceptance, because a REINIT does not restart the turn and no other
+    allocation is accepted while one holds it. Cycles from a write until
+    acceptance resumes and cycles with the stream's own oldest response
+    held are left out."""
+    holds = []
+    previous = None
+    for ticket in sorted((t for t in env.scoreboard.history if t.accept_cycle is not None), key=lambda t: t.sequence):
+        if ticket.request.op not in ALLOCATING:
+            continue
+        if ticket.accept_cycle >= since and ticket.present_cycle is not None:
+            start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
+            own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start and not rebuilds.left_out(cycle, cycle + 1))
+            hold = ticket.accept_cycle - start - own - rebuilds.left_out(start, ticket.accept_cycle)
+            holds.append((hold, ticket, start))
+        previous = ticket.accept_cycle
+    return holds
+
+
+async def quiet_engine(env: Env) -> None:
+    """Nothing outstanding, and long enough since the last response for every
+    map, queue and the order table to have settled."""
+    await env.settle()
+    await env.wait_idle()
+    await env.cycles(idle_drain_bound(env.build.num_pages))
+
+
+class OwnBlocks(StreamSource):
+    """Allocations on every stream, each stream freeing blocks that it got
+    since the last REINIT."""
+
+    def __init__(self, env: Env, rebuilds: Rebuilds, seed: int):
+        self.env = env
+        self.rebuilds = rebuilds
+        self.rng = random.Random(seed)
+        self.owned: list[list[tuple[int, int]]] = [[] for _ in range(env.streams)]
+        self.weights = order_weights(env.build.max_order)
+
+    def on_response(self, ticket: Ticket) -> None:
+        write = self.rebuilds.last_write
+        if ticket.status != Status.OK or ticket.request.op == Op.FREE or (write is not None and ticket.accept_cycle <= write):
+            return
+        self.owned[ticket.stream].extend((page, ticket.request.order) for page in ticket.pages)
+
+    def forget(self) -> None:
+        for owned in self.owned:
+            owned.clear()
+
+    def source(self, stream: int) -> Request:
+        rng = self.rng
+        owned = self.owned[stream]
+        if owned and rng.random() < 0.35:
+            page, order = owned.pop(rng.randrange(len(owned)))
+            return Request(Op.FREE, order=order, page=page, gap=0)
+        order = rng.choices(range(len(self.weights)), self.weights)[0]
+        if rng.random() < 0.3:
+            return Request(Op.BATCH, order=order, count=rng.randint(2, 6), gap=0)
+        return Request(Op.ALLOC, order=order, gap=0)
+
+
+@tkv_test()
+async def test_reinit_turn_fairness(dut):
+    """Every stream presents allocations and FREEs back to back, and
+    CTRL.REINIT is written on cycles spread over the grant pipeline. At most
+    NUM_STREAMS - 1 allocations of other streams may be accepted while one
+    waits, counted on through each rebuild, and every allocation must be
+    accepted within H of taking the turn with the rebuilds left out."""
+    env = await Env.create(dut, seed=901, budget=60_000, name="reinit turn fairness")
+    build = env.build
+    rng = random.Random(9011)
+    rebuilds = Rebuilds(env, 9012)
+    traffic = OwnBlocks(env, rebuilds, 9013)
+    env.set_backpressure([1.0] * env.streams)
+    since = env.cycle
+
+    rounds = 6
+    spanned = 0
+    widest = 0
+    for index in range(rounds):
+        traffic.start()
+        await env.cycles(rng.randrange(24, 64))
+        write = env.cycle + WRITE_LEAD + index
+        writer = rebuilds.start(write)
+        await writer
+        rebuilds.written(write)
+        traffic.forget()
+        presenting = [s for s, driver in enumerate(env.drivers) if driver.current is not None and driver.current.request.op in ALLOCATING]
+        in_flight = [t for t in env.scoreboard.history if t.accept_cycle is not None and t.accept_cycle <= write and (t.response_cycle is None or t.response_cycle > write)]
+        what = f"round {index}, REINIT written at cycle {write}"
+        resume = await rebuilds.finish(write, what)
+        await env.cycles(rng.randrange(80, 160))
+        traffic.stop()
+        await env.settle()
+        spanning = [t for t in env.scoreboard.history if t.request.op in ALLOCATING and t.present_cycle is not None and t.present_cycle <= write < t.accept_cycle]
+        spanned += len(spanning)
+        widest = max(widest, len({t.stream for t in in_flight}))
+        dut._log.info(
+            "%s: %d requests in flight on streams %s, allocations presenting on streams %s, acceptance resumed at cycle %d, "
+            "%d allocations presented before the write and accepted after it",
+            what,
+            len(in_flight),
+            sorted({t.stream for t in in_flight}),
+            presenting,
+            resume,
+            len(spanning),
+        )
+    if not spanned:
+        env.fail("no allocation presented before a REINIT write was accepted after it, so the turn across a rebuild was not exercised")
+    if widest < min(2, env.streams):
+        env.fail(f"no REINIT write met requests in flight on two streams, at most {widest}")
+
+    # H with a wait at every order, the slowest refill and the order table
+    bound = turn_hold_bound(env.streams, build.max_order, [level1_word_refill(build.num_pages)] * build.max_order, table=True)
+    holds = turn_holds(env, rebuilds, since)
+    for hold, ticket, start in holds:
+        env.measure(
+            "turn hold",
+            hold,
+            bound,
+            f"{ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}, "
+            f"rebuilds {rebuilds.windows}",
+        )
+    across = [hold for hold, ticket, start in holds if rebuilds.left_out(start, ticket.accept_cycle)]
+    dut._log.info("%d allocations timed, %d across a rebuild, longest hold %d and across %s, bound %d", len(holds), len(across), max(h for h, _, _ in holds), max(across, default=None), bound)
+    await env.free_all()
+    await env.finish()
+
+
+@tkv_test()
+async def test_reinit_turn_among_free_flood(dut):
+    """On a settled engine one stream presents an allocation that needs
+    nothing but the stocked queues, every other stream presents FREEs that
+    fail decoding back to back, and CTRL.REINIT is written a few cycles
+    before or after the allocation rises. The allocation waits for nothing
+    before the write and, on the fresh pool, nothing after the rebuild, so
+    it must be accepted within 3 + (NUM_STREAMS - 1) counted cycles of
+    taking the turn."""
+    env = await Env.create(dut, seed=902, budget=80_000, name="reinit turn among free flood")
+    build = env.build
+    rng = random.Random(9021)
+    rebuilds = Rebuilds(env, 9022)
+    env.set_backpressure([1.0] * env.streams)
+    bound = TURN_START_CYCLES + env.streams - 1
+
+    def flood(stream: int) -> Request:
+        if rng.random() < 0.5:
+            return Request(Op.FREE, order=rng.randrange(build.max_order), page=build.num_pages + rng.randrange(1 << 16), gap=0)
+        order = rng.randrange(1, build.max_order)
+        return Request(Op.FREE, order=order, page=(rng.randrange(build.num_pages >> order) << order) + 1, gap=0)
+
+    offsets = (-3, 0, 1, 2)
+    rounds = 0
+    spanned = 0
+    freed_before = []
+    for index, offset in enumerate(offsets * 2):
+        owner = (index * 3) % env.streams
+        await quiet_engine(env)
+        model = env.model
+        orders = [m for m in range(build.max_order) if model.capacity(m)]
+        if not orders:
+            env.fail("the fresh pool has no free block")
+        order = rng.choice(orders)
+        request = Request(Op.ALLOC, order=order) if index % 2 == 0 else Request(Op.BATCH, order=order, count=rng.randint(1, min(BATCH_MAX, model.capacity(order))))
+
+        # Flood from ten cycles ahead, then the allocation and the write
+        present = env.cycle + WRITE_LEAD + 8
+        write = present + offset
+        writer = rebuilds.start(write)
+        while env.cycle < present - 11:
+            await env.cycles(1)
+        for stream in range(env.streams):
+            if stream != owner:
+                env.drivers[stream].source = flood
+        while env.cycle < present - 1:
+            await env.cycles(1)
+        if env.cycle != present - 1:
+            raise TestbenchError(f"the allocation meant for cycle {present} was asked for at cycle {env.cycle}")
+        request.gap = 0
+        ticket = env.send(request, owner)
+        await writer
+        rebuilds.written(write)
+        what = f"{request.describe()} on stream {owner} presented at cycle {present}, REINIT written at cycle {write}"
+        resume = await rebuilds.finish(write, what)
+        while ticket.accept_cycle is None:
+            await env.cycles(1)
+        for stream in range(env.streams):
+            env.drivers[stream].source = None
+        await env.settle()
+        if ticket.expected_status != Status.OK:
+            env.fail(f"{what}: the model answers {ticket.expected_status.name}, so the allocation had nothing to take")
+        frees = [t for t in env.scoreboard.history if t.request.op == Op.FREE and t.accept_cycle is not None and resume <= t.accept_cycle < ticket.accept_cycle]
+        freed_before.append(len(frees))
+        rounds += 1
+        if ticket.accept_cycle > write:
+            spanned += 1
+        dut._log.info(
+            "%s: accepted at cycle %d, acceptance resumed at cycle %d, %d FREEs accepted from then until the allocation",
+            what,
+            ticket.accept_cycle,
+            resume,
+            len(frees),
+        )
+    if not spanned:
+        env.fail("no allocation waited across a rebuild, so the turn across a REINIT was not exercised")
+
+    for hold, ticket, start in turn_holds(env, rebuilds, 0):
+        env.measure(
+            "turn hold",
+            hold,
+            bound,
+            f"{ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}, "
+            f"rebuilds {rebuilds.windows[-2:]}",
+        )
+    dut._log.info("%d rounds, %d across a rebuild, FREEs accepted after the rebuild before the allocation %s", rounds, spanned, freed_before)
+    await env.free_all()
     await env.finish()

@@ -5,6 +5,7 @@ from __future__ import annotations
 import logging
 import os
 import random
+from collections import Counter
 from typing import Callable, Optional
 
 import cocotb
@@ -12,12 +13,28 @@ from cocotb.triggers import RisingEdge
 
 import tkv_cover
 from tkv_apb import RegisterPort, Transfer
-from tkv_env import BATCH_MAX, RESET_SETTLE_CYCLES, Env, Request, TestbenchError, Ticket
+from tkv_env import (
+    ADDR_FREE,
+    ADDR_ID,
+    ADDR_PARAMS,
+    ADDR_STATUS,
+    ADDR_WMARK_STATUS,
+    BATCH_MAX,
+    ID_VALUE,
+    RESET_SETTLE_CYCLES,
+    Env,
+    Request,
+    TestbenchError,
+    Ticket,
+    tkv_test,
+)
+from tkv_helpers import copy_request, lane, prepare, present_at, quiet_engine, timeline
 from tkv_model import BuddyModel, Op, Status
 from tkv_reg_model import (
     AVAIL,
     CTRL,
     CTRL_REINIT,
+    DROPPED_MAX,
     ERR_DROPPED,
     ERR_INFO,
     ERR_LEVEL,
@@ -32,7 +49,6 @@ from tkv_reg_model import (
     IRQ_LOW_WATER,
     IRQ_STATUS,
     LOG_DEPTH,
-    DROPPED_MAX,
     RSV_BASE,
     RSV_COUNT,
     STATUS,
@@ -42,20 +58,50 @@ from tkv_reg_model import (
     WMARK_STATUS,
     Access,
     RegisterModel,
-    error_record,
     decode_info,
+    error_record,
     merge_bytes,
     precedes,
 )
-from tkv_helpers import lane, timeline
 from tkv_traffic import RandomTraffic, drain_pool, order_weights
+
+@tkv_test()
+async def test_registers(dut):
+    env = await Env.create(dut, seed=11, budget=20_000, name="registers")
+    build = env.build
+
+    status = await env.apb.read(ADDR_STATUS)
+    assert status & STATUS_INIT_BUSY == 0, f"STATUS reads 0x{status:x} after initialization"
+    assert status & STATUS_IDLE, f"STATUS reads 0x{status:x} with no request in the engine"
+
+    # Addresses outside the table
+    holes = [0x01C, 0x034, 0x0FC, 0x200, 0xFFC] + [ADDR_FREE + 4 * m for m in range(build.max_order, 16)]
+    for address in holes:
+        assert await env.apb.read_error(address), f"read of unmapped address 0x{address:03x} did not return PSLVERR"
+
+    # Every write is refused and changes nothing
+    for address in [ADDR_ID, ADDR_PARAMS, ADDR_STATUS, ADDR_WMARK_STATUS, ADDR_FREE, ADDR_FREE + 4 * (build.max_order - 1)]:
+        assert await env.apb.write_error(address, 0xFFFF_FFFF), f"write to 0x{address:03x} did not return PSLVERR"
+    assert await env.apb.read(ADDR_ID) == ID_VALUE
+    await env.check_params()
+    await env.check_free_counts()
+
+    # Counts follow traffic
+    for order in range(build.max_order):
+        env.send(Request(Op.ALLOC, order=order), order % env.streams)
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
+
 
 # AVAIL_m may trail the free counts by up to 8 cycles, and a read may show
 # the state of the cycle before its access phase.
 AVAIL_SETTLE = 9
 
+
 # TKV_REG_SEED moves every seed of this file, to rerun the tests on other traffic
 SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
+
 
 # Known issues of the RTL. These tests fail on it for the reason given, so a
 # full run skips them, and a COCOTB_TEST_FILTER that names them still runs
@@ -1509,7 +1555,11 @@ async def test_reg_reinit(dut):
 # fourth request in the write cycle. An ALLOC in an idle engine is answered
 # after five cycles, so at least two accepted requests are still unanswered.
 VOLLEY_WRITE_DELAY = 6
+
+
 VOLLEY_DEPTH = 4
+
+
 VOLLEY_KINDS = (Op.ALLOC, Op.BATCH, Op.FREE)
 
 
@@ -1619,4 +1669,59 @@ async def test_reg_reinit_under_traffic(dut):
 
     await env.free_all()
     await check_new_pool(bench, " after the rebuild under traffic", give_back=False)
+    await env.finish()
+
+
+# STATUS.IDLE and REINIT behind an acceptance
+
+
+@tkv_test()
+async def test_status_idle_after_acceptance(dut):
+    """STATUS reads whose setup cycle falls one to four cycles after the
+    acceptance of a lone ALLOC, FREE or BATCH on an idle engine. While the
+    request waits for its response, IDLE must read 0."""
+    env = await Env.create(dut, seed=710, budget=100_000, name="status idle after acceptance")
+    port = RegisterPort(env, 7101)
+    hits: Counter[int] = Counter()
+
+    for kind in ("alloc", "free", "batch"):
+        for offset in (1, 2, 3, 4):
+            request = await prepare(env, kind)
+            await quiet_engine(env)
+            if not (await env.apb.read(ADDR_STATUS)) & STATUS_IDLE:
+                env.fail("STATUS.IDLE reads 0 on an engine with nothing outstanding")
+            planned = env.cycle + 8
+            probe = await present_at(env, copy_request(request), 0, planned)
+            await env.settle()
+            delay = probe.accept_cycle - planned
+            await env.free_all()
+
+            request = await prepare(env, kind)
+            await quiet_engine(env)
+            planned = env.cycle + 8
+            reader = cocotb.start_soon(port.run([Transfer(ADDR_STATUS)], at=planned + delay + offset + 1))
+            ticket = await present_at(env, request, 0, planned)
+            transfer = (await reader)[0]
+            await env.settle()
+            after = transfer.cycle - 1 - ticket.accept_cycle
+            idle = bool(transfer.value & STATUS_IDLE)
+            dut._log.info(
+                "%s accepted at %d, answered after %d cycles, STATUS read with its setup %d cycles after the acceptance shows IDLE %d",
+                ticket.request.describe(),
+                ticket.accept_cycle,
+                ticket.latency,
+                after,
+                idle,
+            )
+            if 1 <= after < ticket.latency:
+                hits[after] += 1
+                if idle:
+                    env.fail(
+                        f"STATUS.IDLE reads 1 in cycle {transfer.cycle - 1}, {after} cycles after {ticket.request.describe()} was "
+                        f"accepted at cycle {ticket.accept_cycle} and {ticket.latency - after} cycles before its response"
+                    )
+            await env.free_all()
+    if not hits[1]:
+        env.fail("no STATUS read had its setup in the cycle after an acceptance")
+    dut._log.info("STATUS reads while a request waited, by cycles after its acceptance: %s", dict(sorted(hits.items())))
     await env.finish()

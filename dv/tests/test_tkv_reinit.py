@@ -1,328 +1,391 @@
-"""The allocation turn, fairness and the port hold across CTRL.REINIT."""
+"""CTRL.REINIT, rebuilds of the pool and the initial pool around the reserved ranges."""
 
 from __future__ import annotations
 
 import random
+from collections import Counter
 from typing import Optional
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from tkv_apb import RegisterPort
-from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, TestbenchError, Ticket, tkv_test
+from tkv_env import (
+    BATCH_MAX,
+    INIT_REINIT_CYCLES,
+    INIT_STEP_CYCLES,
+    Env,
+    Request,
+    init_clear_cycles,
+    init_walk,
+    tkv_test,
+)
+from tkv_helpers import (
+    KINDS,
+    QUEUE_DEPTH,
+    RESET_LENGTHS,
+    PortWatch,
+    check_fresh_pool,
+    copy_request,
+    follow_reset,
+    mid_cycle,
+    prepare,
+    present_at,
+    pull_reset,
+    quiet_engine,
+    timeline,
+)
 from tkv_model import BuddyModel, Op, Status
-from tkv_targets import idle_drain_bound, level1_word_refill, turn_hold_bound
-from tkv_traffic import StreamSource, order_weights
+from tkv_traffic import RandomTraffic, drain_pool
 
-ADDR_CTRL = 0x00C
-CTRL_REINIT = 1 << 0
-
-# The turn is taken from the registered inputs, the grant and one FREE
-# granted in the cycle in which a wait starts
-TURN_START_CYCLES = 3
-
-# A rebuild is written this long before it is wanted, so that the APB access
-# can be placed on its cycle
-WRITE_LEAD = 16
-
-
-class Rebuilds:
-    """CTRL.REINIT writes on chosen cycles, with the stop of acceptance
-    checked from the ports and the cycles that H leaves out."""
-
-    def __init__(self, env: Env, seed: int):
-        self.env = env
-        self.port = RegisterPort(env, seed)
-        # (write cycle, first cycle with a ready after the rebuild)
-        self.windows: list[tuple[int, int]] = []
-        self.last_write: Optional[int] = None
-
-    def start(self, at: int):
-        return cocotb.start_soon(self.port.write(ADDR_CTRL, CTRL_REINIT, at=at))
-
-    def written(self, cycle: int) -> None:
-        """Requests accepted up to the write ran on the old pool, and the
-        reserved ranges are unchanged, so the new pool is the build's."""
-        env = self.env
-        build = env.build
-        env.budget += env.init_budget()
-        env.note_reinit(cycle)
-        env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=build.reserved)
-        self.last_write = cycle
-
-    async def finish(self, write: int, what: str) -> int:
-        """Wait for the pool, check that no stream was ready or accepted from
-        the cycle after the write until the last STATUS read of INIT_BUSY 1,
-        and return the first cycle after that with any ready high. A ready
-        may wait for a valid, so with nothing presenting the rebuild ends
-        for H in the cycle after that read."""
-        env = self.env
-        timed = len(env.init_cycles)
-        await env.wait_init()
-        if len(env.init_cycles) == timed:
-            env.fail(f"{what}: the rebuild after the REINIT write of cycle {write} was not timed")
-        last_busy = env.init_last_busy
-        if last_busy is None:
-            env.fail(f"{what}: no STATUS read saw INIT_BUSY 1 after the REINIT write of cycle {write}")
-        for cycle in range(write + 1, last_busy + 1):
-            ready = self.port.req_ready.get(cycle)
-            if ready != 0:
-                env.fail(f"{what}: o_req_ready {ready} in cycle {cycle}, inside the rebuild written at cycle {write}")
-        early = [t for t in env.scoreboard.history if t.accept_cycle is not None and write < t.accept_cycle <= last_busy]
-        if early:
-            env.fail(f"{what}: {early[0].request.describe()} accepted at cycle {early[0].accept_cycle}, inside the rebuild written at cycle {write}")
-        start = env.cycle
-        cycle = last_busy + 1
-        while True:
-            while cycle not in self.port.req_ready:
-                if env.cycle - start > env.init_budget():
-                    env.fail(f"{what}: no stream was ready within {env.init_budget()} cycles of the end of the rebuild")
-                await RisingEdge(env.dut.i_clk)
-                env.raise_error()
-            if self.port.req_ready[cycle]:
-                break
-            if not presenting(env, cycle):
-                cycle = last_busy + 1
-                break
-            cycle += 1
-        self.windows.append((write, cycle))
-        env.last_progress = env.cycle
-        env.dut._log.info("%s: first ready in cycle %d, %d cycles after the last STATUS read of INIT_BUSY 1", what, cycle, cycle - last_busy)
-        return cycle
-
-    def left_out(self, first: int, last: int) -> int:
-        """Cycles from first up to last that H does not count."""
-        return sum(max(0, min(resume, last) - max(write, first)) for write, resume in self.windows)
-
-
-def presenting(env: Env, cycle: int) -> bool:
-    """Some stream presented a request in the given cycle."""
-    if any(driver.current is not None and driver.current.present_cycle <= cycle for driver in env.drivers):
-        return True
-    for ticket in reversed(env.scoreboard.history):
-        if ticket.accept_cycle is None or ticket.accept_cycle < cycle:
-            break
-        if ticket.present_cycle is not None and ticket.present_cycle <= cycle:
-            return True
-    return False
-
-
-def turn_holds(env: Env, rebuilds: Rebuilds, since: int) -> list[tuple[int, Ticket, int]]:
-    """Counted hold of every allocation accepted from the given cycle on, as
-    (hold, ticket, cycle the turn was taken). The turn is taken no earlier
-    than the presentation and the cycle after the previous allocation's
-    acceptance, because a REINIT does not restart the turn and no other
-    allocation is accepted while one holds it. Cycles from a write until
-    acceptance resumes and cycles with the stream's own oldest response
-    held are left out."""
-    holds = []
-    previous = None
-    for ticket in sorted((t for t in env.scoreboard.history if t.accept_cycle is not None), key=lambda t: t.sequence):
-        if ticket.request.op not in ALLOCATING:
-            continue
-        if ticket.accept_cycle >= since and ticket.present_cycle is not None:
-            start = ticket.present_cycle if previous is None else max(ticket.present_cycle, previous + 1)
-            own = sum(1 for cycle in ticket.own_held_cycles if cycle >= start and not rebuilds.left_out(cycle, cycle + 1))
-            hold = ticket.accept_cycle - start - own - rebuilds.left_out(start, ticket.accept_cycle)
-            holds.append((hold, ticket, start))
-        previous = ticket.accept_cycle
-    return holds
-
-
-async def quiet_engine(env: Env) -> None:
-    """Nothing outstanding, and long enough since the last response for every
-    map, queue and the order table to have settled."""
-    await env.settle()
-    await env.wait_idle()
-    await env.cycles(idle_drain_bound(env.build.num_pages))
-
-
-class OwnBlocks(StreamSource):
-    """Allocations on every stream, each stream freeing blocks that it got
-    since the last REINIT."""
-
-    def __init__(self, env: Env, rebuilds: Rebuilds, seed: int):
-        self.env = env
-        self.rebuilds = rebuilds
-        self.rng = random.Random(seed)
-        self.owned: list[list[tuple[int, int]]] = [[] for _ in range(env.streams)]
-        self.weights = order_weights(env.build.max_order)
-
-    def on_response(self, ticket: Ticket) -> None:
-        write = self.rebuilds.last_write
-        if ticket.status != Status.OK or ticket.request.op == Op.FREE or (write is not None and ticket.accept_cycle <= write):
-            return
-        self.owned[ticket.stream].extend((page, ticket.request.order) for page in ticket.pages)
-
-    def forget(self) -> None:
-        for owned in self.owned:
-            owned.clear()
-
-    def source(self, stream: int) -> Request:
-        rng = self.rng
-        owned = self.owned[stream]
-        if owned and rng.random() < 0.35:
-            page, order = owned.pop(rng.randrange(len(owned)))
-            return Request(Op.FREE, order=order, page=page, gap=0)
-        order = rng.choices(range(len(self.weights)), self.weights)[0]
-        if rng.random() < 0.3:
-            return Request(Op.BATCH, order=order, count=rng.randint(2, 6), gap=0)
-        return Request(Op.ALLOC, order=order, gap=0)
+def edge_pages(env: Env) -> list[int]:
+    """Pages just inside and just outside every range, within the pool."""
+    pages = set()
+    for base, count in env.build.reserved:
+        end = base + count
+        for page in (base - 1, base, base + 1, end - 2, end - 1, end):
+            if 0 <= page < env.build.num_pages:
+                pages.add(page)
+    return sorted(pages)
 
 
 @tkv_test()
-async def test_reinit_turn_fairness(dut):
-    """Every stream presents allocations and FREEs back to back, and
-    CTRL.REINIT is written on cycles spread over the grant pipeline. At most
-    NUM_STREAMS - 1 allocations of other streams may be accepted while one
-    waits, counted on through each rebuild, and every allocation must be
-    accepted within H of taking the turn with the rebuilds left out."""
-    env = await Env.create(dut, seed=901, budget=60_000, name="reinit turn fairness")
+async def test_reserved_pool(dut):
+    """The pool around the reserved ranges, allocated to the last page and given back."""
+    env = await Env.create(dut, seed=81, budget=400_000, name="reserved pool")
     build = env.build
-    rng = random.Random(9011)
-    rebuilds = Rebuilds(env, 9012)
-    traffic = OwnBlocks(env, rebuilds, 9013)
-    env.set_backpressure([1.0] * env.streams)
-    since = env.cycle
+    model = env.model
+    dut._log.info(
+        "%d reserved pages, initial pool of %d blocks: %s",
+        model.reserved_pages,
+        len(model.initial_blocks),
+        model.initial_blocks[:12],
+    )
 
-    rounds = 6
-    spanned = 0
-    widest = 0
-    for index in range(rounds):
-        traffic.start()
-        await env.cycles(rng.randrange(24, 64))
-        write = env.cycle + WRITE_LEAD + index
-        writer = rebuilds.start(write)
-        await writer
-        rebuilds.written(write)
-        traffic.forget()
-        presenting = [s for s, driver in enumerate(env.drivers) if driver.current is not None and driver.current.request.op in ALLOCATING]
-        in_flight = [t for t in env.scoreboard.history if t.accept_cycle is not None and t.accept_cycle <= write and (t.response_cycle is None or t.response_cycle > write)]
-        what = f"round {index}, REINIT written at cycle {write}"
-        resume = await rebuilds.finish(write, what)
-        await env.cycles(rng.randrange(80, 160))
-        traffic.stop()
-        await env.settle()
-        spanning = [t for t in env.scoreboard.history if t.request.op in ALLOCATING and t.present_cycle is not None and t.present_cycle <= write < t.accept_cycle]
-        spanned += len(spanning)
-        widest = max(widest, len({t.stream for t in in_flight}))
-        dut._log.info(
-            "%s: %d requests in flight on streams %s, allocations presenting on streams %s, acceptance resumed at cycle %d, "
-            "%d allocations presented before the write and accepted after it",
-            what,
-            len(in_flight),
-            sorted({t.stream for t in in_flight}),
-            presenting,
-            resume,
-            len(spanning),
-        )
-    if not spanned:
-        env.fail("no allocation presented before a REINIT write was accepted after it, so the turn across a rebuild was not exercised")
-    if widest < min(2, env.streams):
-        env.fail(f"no REINIT write met requests in flight on two streams, at most {widest}")
+    # Frees at the range edges before anything is allocated
+    probes = []
+    for index, page in enumerate(edge_pages(env)):
+        probes.append(env.send(Request(Op.FREE, order=0, page=page), index % env.streams))
+    await env.settle()
+    for ticket in probes:
+        env.expect(ticket, Status.NOT_ALLOCATED)
 
-    # H with a wait at every order, the slowest refill and the order table
-    bound = turn_hold_bound(env.streams, build.max_order, [level1_word_refill(build.num_pages)] * build.max_order, table=True)
-    holds = turn_holds(env, rebuilds, since)
-    for hold, ticket, start in holds:
-        env.measure(
-            "turn hold",
-            hold,
-            bound,
-            f"{ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}, "
-            f"rebuilds {rebuilds.windows}",
-        )
-    across = [hold for hold, ticket, start in holds if rebuilds.left_out(start, ticket.accept_cycle)]
-    dut._log.info("%d allocations timed, %d across a rebuild, longest hold %d and across %s, bound %d", len(holds), len(across), max(h for h, _, _ in holds), max(across, default=None), bound)
+    # Everything, largest first, then nothing more at any order
+    await drain_pool(env)
+    for ticket in env.scoreboard.history:
+        if ticket.request.op in (Op.ALLOC, Op.BATCH) and ticket.status == Status.OK:
+            for page in ticket.pages:
+                covered = [p for p in range(page, page + (1 << ticket.request.order)) if model.is_reserved(p)]
+                if covered:
+                    env.fail(f"{ticket.request.describe()} returned block {page}, which covers reserved pages {covered[:4]}")
+    allocated = sum(1 << order for order in model.live.values())
+    if allocated != build.num_pages - model.reserved_pages:
+        env.fail(f"{allocated} pages allocated, the pool holds {build.num_pages - model.reserved_pages}")
+    refused = []
+    for order in range(build.max_order):
+        refused.append(env.send(Request(Op.ALLOC, order=order), order % env.streams))
+        refused.append(env.send(Request(Op.BATCH, order=order, count=BATCH_MAX), (order + 1) % env.streams))
+    await env.settle()
+    for ticket in refused:
+        env.expect(ticket, Status.NO_SPACE, [])
+
+    # Reserved pages stay unallocated on a full pool
+    probes = []
+    for index, page in enumerate(edge_pages(env)):
+        if model.is_reserved(page):
+            probes.append(env.send(Request(Op.FREE, order=0, page=page), index % env.streams))
+    await env.settle()
+    for ticket in probes:
+        env.expect(ticket, Status.NOT_ALLOCATED)
+    await env.check_free_counts()
+
     await env.free_all()
     await env.finish()
 
 
-@tkv_test()
-async def test_reinit_turn_among_free_flood(dut):
-    """On a settled engine one stream presents an allocation that needs
-    nothing but the stocked queues, every other stream presents FREEs that
-    fail decoding back to back, and CTRL.REINIT is written a few cycles
-    before or after the allocation rises. The allocation waits for nothing
-    before the write and, on the fresh pool, nothing after the rebuild, so
-    it must be accepted within 3 + (NUM_STREAMS - 1) counted cycles of
-    taking the turn."""
-    env = await Env.create(dut, seed=902, budget=80_000, name="reinit turn among free flood")
+ADDR_CTRL = 0x00C
+
+
+ADDR_RSV_BASE = 0x040
+
+
+ADDR_RSV_COUNT = 0x060
+
+
+CTRL_REINIT = 1 << 0
+
+
+def random_ranges(env: Env, rng: random.Random) -> list[tuple[int, int]]:
+    pages = env.build.num_pages
+    return [(rng.randrange(pages), rng.randrange(1, pages // 32)) for _ in range(env.build.num_rsv)]
+
+
+async def write_ranges(env: Env, port: RegisterPort, ranges: list[tuple[int, int]]) -> None:
+    for index in range(env.build.num_rsv):
+        base, count = ranges[index] if index < len(ranges) else (0, 0)
+        await port.write(ADDR_RSV_BASE + 4 * index, base)
+        await port.write(ADDR_RSV_COUNT + 4 * index, count)
+
+
+def rebuild_floor(model: BuddyModel) -> int:
+    """Rebuild time of the interface with no idle wait, a lower bound of every rebuild."""
+    blocks, jumps = init_walk(model)
+    return init_clear_cycles(model.num_pages) + INIT_STEP_CYCLES * (blocks + jumps) + INIT_REINIT_CYCLES
+
+
+async def start_reinit(env: Env, port: RegisterPort, ranges: list[tuple[int, int]], at: Optional[int] = None) -> int:
+    """Write CTRL.REINIT and move the scoreboard to the new pool. Requests
+    accepted up to the write were predicted on the old pool."""
+    transfer = await port.write(ADDR_CTRL, CTRL_REINIT, at=at)
+    env.budget += env.init_budget()
+    env.note_reinit(transfer.cycle)
     build = env.build
-    rng = random.Random(9021)
-    rebuilds = Rebuilds(env, 9022)
-    env.set_backpressure([1.0] * env.streams)
-    bound = TURN_START_CYCLES + env.streams - 1
+    env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=ranges)
+    return transfer.cycle
 
-    def flood(stream: int) -> Request:
-        if rng.random() < 0.5:
-            return Request(Op.FREE, order=rng.randrange(build.max_order), page=build.num_pages + rng.randrange(1 << 16), gap=0)
-        order = rng.randrange(1, build.max_order)
-        return Request(Op.FREE, order=order, page=(rng.randrange(build.num_pages >> order) << order) + 1, gap=0)
 
-    offsets = (-3, 0, 1, 2)
-    rounds = 0
-    spanned = 0
-    freed_before = []
-    for index, offset in enumerate(offsets * 2):
-        owner = (index * 3) % env.streams
-        await quiet_engine(env)
-        model = env.model
-        orders = [m for m in range(build.max_order) if model.capacity(m)]
-        if not orders:
-            env.fail("the fresh pool has no free block")
-        order = rng.choice(orders)
-        request = Request(Op.ALLOC, order=order) if index % 2 == 0 else Request(Op.BATCH, order=order, count=rng.randint(1, min(BATCH_MAX, model.capacity(order))))
+async def finish_reinit(env: Env, watch: PortWatch, write_cycle: int, what: str) -> None:
+    """Follow the rebuild to its end. No request may be accepted, and the
+    ready must stay low, from the cycle after the write until STATUS shows
+    the pool built."""
+    await env.wait_init()
+    last_busy = env.init_last_busy
+    if last_busy is None:
+        env.fail(f"{what}: no STATUS read saw INIT_BUSY 1 after the REINIT write of cycle {write_cycle}")
+    watch.ready_low(write_cycle + 1, last_busy, what)
+    early = [t for t in env.scoreboard.history if t.accept_cycle is not None and write_cycle < t.accept_cycle <= last_busy]
+    if early:
+        env.fail(f"{what}: {early[0].request.describe()} accepted at cycle {early[0].accept_cycle}, during the rebuild written at cycle {write_cycle}")
+    ctrl = await env.apb.read(ADDR_CTRL)
+    if ctrl & CTRL_REINIT:
+        env.fail(f"{what}: CTRL.REINIT reads 1 after STATUS.INIT_BUSY fell")
 
-        # Flood from ten cycles ahead, then the allocation and the write
-        present = env.cycle + WRITE_LEAD + 8
-        write = present + offset
-        writer = rebuilds.start(write)
-        while env.cycle < present - 11:
-            await env.cycles(1)
-        for stream in range(env.streams):
-            if stream != owner:
-                env.drivers[stream].source = flood
-        while env.cycle < present - 1:
-            await env.cycles(1)
-        if env.cycle != present - 1:
-            raise TestbenchError(f"the allocation meant for cycle {present} was asked for at cycle {env.cycle}")
-        request.gap = 0
-        ticket = env.send(request, owner)
-        await writer
-        rebuilds.written(write)
-        what = f"{request.describe()} on stream {owner} presented at cycle {present}, REINIT written at cycle {write}"
-        resume = await rebuilds.finish(write, what)
-        while ticket.accept_cycle is None:
-            await env.cycles(1)
-        for stream in range(env.streams):
-            env.drivers[stream].source = None
+
+@tkv_test()
+async def test_reset_during_rebuild(dut):
+    """Resets at points through the initialization after a reset, through
+    the clear and the walk, and through the rebuild after a CTRL.REINIT
+    with new ranges, some with requests still in flight. The reset brings
+    the parameter ranges back, and the pool must be their initial pool."""
+    env = await Env.create(dut, seed=702, budget=300_000, name="reset during rebuild")
+    watch = PortWatch(env)
+    port = RegisterPort(env, 7021)
+    build = env.build
+    rng = random.Random(7022)
+    clear = init_clear_cycles(build.num_pages)
+    figure, _ = env.init_figure(None)
+
+    # Inside the initialization after a reset, from the cycles in which the
+    # logic is still held in reset to the last cycle before INIT_BUSY falls
+    points = sorted({1, 2, clear // 2, clear + 2, (clear + figure) // 2, figure - 1})
+    for index, point in enumerate(points):
         await env.settle()
-        if ticket.expected_status != Status.OK:
-            env.fail(f"{what}: the model answers {ticket.expected_status.name}, so the allocation had nothing to take")
-        frees = [t for t in env.scoreboard.history if t.request.op == Op.FREE and t.accept_cycle is not None and resume <= t.accept_cycle < ticket.accept_cycle]
-        freed_before.append(len(frees))
-        rounds += 1
-        if ticket.accept_cycle > write:
-            spanned += 1
-        dut._log.info(
-            "%s: accepted at cycle %d, acceptance resumed at cycle %d, %d FREEs accepted from then until the allocation",
-            what,
-            ticket.accept_cycle,
-            resume,
-            len(frees),
-        )
-    if not spanned:
-        env.fail("no allocation waited across a rebuild, so the turn across a REINIT was not exercised")
+        env.reset_done.clear()
+        env.budget += env.init_budget()
+        env.reset_cycles = 2
+        await env.reset_done.wait()
+        start = env.init_from
+        while env.cycle < start + point:
+            await mid_cycle(env)
+        if env.cycle != start + point:
+            env.fail(f"the reset meant for cycle {point} of the initialization came at cycle {env.cycle - start}")
+        cycles = RESET_LENGTHS[index % len(RESET_LENGTHS)]
+        reset_cycle = pull_reset(env, cycles)
+        what = f"reset of {cycles} cycles at cycle {point} of the initialization of {figure} cycles"
+        dut._log.info("%s", what)
+        await follow_reset(env, watch, reset_cycle, what)
+        await check_fresh_pool(env, seed=7023 + index, ops=20)
 
-    for hold, ticket, start in turn_holds(env, rebuilds, 0):
-        env.measure(
-            "turn hold",
-            hold,
-            bound,
-            f"{ticket.request.describe()} on stream {ticket.stream}, turn from cycle {start}, accepted at cycle {ticket.accept_cycle}, "
-            f"rebuilds {rebuilds.windows[-2:]}",
+    # Inside the rebuild after a REINIT
+    for index, point in enumerate((2, clear + 4, -4)):
+        ranges = random_ranges(env, rng)
+        await write_ranges(env, port, ranges)
+        if index % 2 == 0:
+            for stream in range(env.streams):
+                for _ in range(build.rsp_slots):
+                    env.send(Request(Op.ALLOC, order=rng.randrange(build.max_order), gap=0), stream)
+            await env.cycles(4)
+        in_flight = env.scoreboard.outstanding()
+        write_cycle = await start_reinit(env, port, ranges)
+        floor = rebuild_floor(env.model)
+        if point < 0:
+            point += floor
+        await mid_cycle(env)
+        while env.cycle < write_cycle + point:
+            await mid_cycle(env)
+        cycles = RESET_LENGTHS[index % len(RESET_LENGTHS)]
+        reset_cycle = pull_reset(env, cycles)
+        what = (
+            f"reset of {cycles} cycles {reset_cycle - write_cycle} cycles after the REINIT write of cycle {write_cycle} "
+            f"(rebuild at least {floor} cycles), {in_flight} requests in flight at the write"
         )
-    dut._log.info("%d rounds, %d across a rebuild, FREEs accepted after the rebuild before the allocation %s", rounds, spanned, freed_before)
-    await env.free_all()
+        dut._log.info("%s", what)
+        await follow_reset(env, watch, reset_cycle, what)
+
+        # The reset restores the parameter ranges
+        expected = list(build.reserved) + [(0, 0)] * (build.num_rsv - len(build.reserved))
+        for slot, (base, count) in enumerate(expected):
+            seen = (await port.read(ADDR_RSV_BASE + 4 * slot), await port.read(ADDR_RSV_COUNT + 4 * slot))
+            if seen != (base, count):
+                env.fail(f"{what}: reserved range {slot} reads {seen} after the reset, the parameters give {(base, count)}")
+        await check_fresh_pool(env, seed=7040 + index, ops=20)
+    await env.finish()
+
+
+# REINIT on an acceptance
+
+
+@tkv_test()
+async def test_reinit_on_acceptance(dut):
+    """CTRL.REINIT written in the cycle that accepts a lone ALLOC, FREE,
+    BATCH or reserved operation, and one cycle either side, with a second
+    REINIT written inside the rebuild, which changes nothing. A request
+    accepted by the write's cycle runs on the old pool, and nothing is
+    accepted until the new pool is built. Then the same under traffic on
+    every stream."""
+    env = await Env.create(dut, seed=703, budget=400_000, name="reinit on acceptance")
+    watch = PortWatch(env)
+    port = RegisterPort(env, 7031)
+    build = env.build
+    rng = random.Random(7032)
+    clear = init_clear_cycles(build.num_pages)
+    exact: Counter[str] = Counter()
+    trial = 0
+
+    for kind in KINDS:
+        for offset in (0, -1, 1) if kind in ("alloc", "free") else (0,):
+            ranges = list(build.reserved) if trial % 2 == 0 else random_ranges(env, rng)
+            await write_ranges(env, port, ranges)
+
+            # Calibration on the same state gives the cycle of acceptance
+            request = await prepare(env, kind)
+            await quiet_engine(env)
+            planned = env.cycle + 8
+            probe = await present_at(env, copy_request(request), 0, planned)
+            await env.settle()
+            delay = probe.accept_cycle - planned
+            await env.free_all()
+            request = await prepare(env, kind)
+            await quiet_engine(env)
+
+            # The write, a second one inside the rebuild, and the request
+            planned = env.cycle + 8
+            write_at = planned + delay + offset
+            writer = cocotb.start_soon(port.write(ADDR_CTRL, CTRL_REINIT, at=write_at))
+            ticket = await present_at(env, request, 0, planned)
+            await writer
+            env.budget += env.init_budget()
+            env.note_reinit(write_at)
+            env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=ranges)
+            floor = rebuild_floor(env.model)
+            second = [3, 6, 12, clear // 2, clear + 3, (clear + floor) // 2, floor - 8][trial % 7]
+            await port.write(ADDR_CTRL, CTRL_REINIT, at=write_at + second)
+            what = (
+                f"REINIT written at cycle {write_at}, {offset} cycles from the expected acceptance of a lone "
+                f"{request.describe()}, a second write {second} cycles later"
+            )
+            await finish_reinit(env, watch, write_at, what)
+            await env.settle()
+            if ticket.accept_cycle == write_at:
+                exact[kind] += 1
+            dut._log.info("%s: probe accepted %d cycles after presentation, %s", what, delay, timeline([ticket]))
+            await check_fresh_pool(env, seed=7033 + trial, ops=20)
+            trial += 1
+
+    missed = [kind for kind in KINDS if not exact[kind]]
+    if missed:
+        env.fail(f"no REINIT write fell in the cycle that accepted a lone {', '.join(missed)} request")
+
+    # Under traffic on every stream, until writes have met acceptances
+    hits = 0
+    for attempt in range(5):
+        ranges = random_ranges(env, rng) if attempt % 2 else list(build.reserved)
+        await write_ranges(env, port, ranges)
+        env.set_gaps(0, 0)
+        traffic = RandomTraffic(env, 100_000, seed=7050 + attempt)
+        traffic.start()
+        write_at = env.cycle + rng.randrange(40, 160)
+        await start_reinit(env, port, ranges, at=write_at)
+        floor = rebuild_floor(env.model)
+        second = [3, 5, clear + 2, floor - 8][attempt % 4]
+        met = [t for t in env.scoreboard.history if t.accept_cycle == write_at]
+        in_flight = [t for t in env.scoreboard.history if t.accept_cycle is not None and t.accept_cycle <= write_at and not t.done]
+        await port.write(ADDR_CTRL, CTRL_REINIT, at=write_at + second)
+        what = f"REINIT written at cycle {write_at} under traffic, {len(in_flight)} requests in flight, a second write {second} cycles later"
+        await finish_reinit(env, watch, write_at, what)
+        await env.cycles(100)
+        traffic.stop()
+        await env.settle()
+        dut._log.info("%s: %s", what, f"accepted {met[0].request.describe()} in the write cycle" if met else "no acceptance in the write cycle")
+        hits += bool(met)
+        await env.free_all()
+        if hits >= 2:
+            break
+    if not hits:
+        env.fail("no REINIT write under traffic fell in a cycle that accepted a request")
+    await env.restart()
+    await env.finish()
+
+
+@tkv_test()
+async def test_reinit_with_alloc_in_write_cycle(dut):
+    """CTRL.REINIT written on an idle engine, and written in the cycle that
+    accepts a lone ALLOC of the top order, whose queue is stocked. On the
+    idle engine the idle wait is 0. With the ALLOC the engine is busy until
+    its response is written, so the wait is at least two more than the
+    cycles from the write to that response, and the environment must bound
+    W from there. It times both rebuilds against W + C + 2(B+J) + 20."""
+    env = await Env.create(dut, seed=711, budget=100_000, name="reinit with alloc in write cycle")
+    watch = PortWatch(env)
+    port = RegisterPort(env, 7111)
+    build = env.build
+    top = build.max_order - 1
+
+    # Idle engine
+    await quiet_engine(env)
+    write_cycle = await start_reinit(env, port, list(build.reserved))
+    await finish_reinit(env, watch, write_cycle, f"REINIT on an idle engine at cycle {write_cycle}")
+    if env.reinit_idle_wait != 0:
+        env.fail(f"the REINIT written at cycle {write_cycle} on an idle engine waited {env.reinit_idle_wait} cycles for idle")
+
+    # ALLOC accepted in the write cycle
+    made = 0
+    for attempt in range(4):
+        await quiet_engine(env)
+        if env.model.free_count(top) <= QUEUE_DEPTH:
+            env.fail(f"order {top} has only {env.model.free_count(top)} free blocks, so its queue is not stocked")
+        planned = env.cycle + 8
+        probe = await present_at(env, Request(Op.ALLOC, order=top), 0, planned)
+        await env.settle()
+        delay = probe.accept_cycle - planned
+        await env.free_all()
+        await quiet_engine(env)
+
+        planned = env.cycle + 8
+        write_at = planned + delay
+        writer = cocotb.start_soon(port.write(ADDR_CTRL, CTRL_REINIT, at=write_at))
+        ticket = await present_at(env, Request(Op.ALLOC, order=top), 0, planned)
+        await writer
+        env.budget += env.init_budget()
+        env.note_reinit(write_at)
+        env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=build.reserved)
+        what = f"REINIT written at cycle {write_at} with {ticket.request.describe()} presented at {planned}"
+        await finish_reinit(env, watch, write_at, what)
+        await env.settle()
+        wait = env.reinit_idle_wait
+        if ticket.accept_cycle != write_at:
+            dut._log.info("%s: accepted at %d, not in the write cycle, attempt %d", what, ticket.accept_cycle, attempt)
+            continue
+        env.expect(ticket, Status.OK)
+        # The environment times the rebuild against the range of W that the
+        # ports allow, so here we only make sure that range starts at the ALLOC.
+        least = 2 + ticket.response_cycle - (write_at + 1)
+        low = env.reinit_wait_range[0] if env.reinit_wait_range is not None else None
+        dut._log.info("%s: response after %d cycles, idle wait %s, W from %s, at least %d", what, ticket.latency, wait, low, least)
+        if low is None or low < least:
+            env.fail(f"{what}: the idle wait is bounded from {low}, and the ALLOC answered at cycle {ticket.response_cycle} gives at least {least}")
+        made += 1
+        if made == 2:
+            break
+    if not made:
+        env.fail("no REINIT write fell in the cycle that accepted the ALLOC")
     await env.finish()

@@ -1,29 +1,12 @@
-"""Random mixed traffic on every stream, with backpressure and resets."""
+"""Random mixed traffic and sustained load on every stream."""
 
 from __future__ import annotations
 
-import tkv_cover
-from tkv_env import BATCH_MAX, Env, Request, tkv_test
+from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
+from tkv_helpers import BACKPRESSURE, lane, make_region, run_traffic, summary
 from tkv_model import Op, Status
-from tkv_helpers import make_region, usable_region
 from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
-from tkv_traffic import LeafWordBatches, RandomTraffic, drain_pool, leaf_word_pool
-
-BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
-
-# Traffic searched for a request with a given age inside
-AGE_SEARCH_PAGES = 1 << 13
-AGE_SEARCH_ROUNDS = 40
-AGE_TRIES = 6
-
-
-async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
-    traffic = RandomTraffic(env, ops, seed)
-    traffic.start()
-    await env.settle()
-    traffic.stop()
-    return traffic
-
+from tkv_traffic import RandomTraffic, drain_pool, top_blocks
 
 @tkv_test()
 async def test_random_mixed(dut):
@@ -59,142 +42,251 @@ async def test_random_mixed(dut):
     await env.finish()
 
 
+def largest_region(env: Env, most: int, least: int, avoid: tuple[tuple[int, int], ...] = ()) -> tuple[int, int]:
+    """Base and size of the largest unreserved aligned run from most pages
+    down to least pages, clear of the avoided runs."""
+    model = env.model
+    size = most
+    while size >= least:
+        for base in range(0, env.build.num_pages - size + 1, size):
+            if any(base < start + length and start < base + size for start, length in avoid):
+                continue
+            if not any(model.is_reserved(p) for p in range(base, base + size)):
+                return base, size
+        size //= 2
+    env.fail(f"no unreserved aligned run of {least} pages")
+    return -1, 0
+
+
 @tkv_test()
-async def test_reset_under_traffic(dut):
-    env = await Env.create(dut, seed=42, budget=40 * 1000 + 30 * 1500, name="reset under traffic")
-    ops = env.build.random_ops // 2
+async def test_frees_distinct_words_with_allocs(dut):
+    """Frees from every stream back to back, one per word of one order's
+    bitmap, with allocations of another order in between."""
+    env = await Env.create(dut, seed=71, budget=600_000, name="frees in distinct words with allocations")
+    top = env.build.max_order - 1
+    env.set_gaps(0, 0)
 
-    for round_index, cut in enumerate((150, 401, 77)[: env.build.reset_rounds]):
-        env.set_gaps(0, 2)
-        env.set_backpressure(BACKPRESSURE[: env.streams])
-        traffic = RandomTraffic(env, ops, seed=420 + round_index)
-        traffic.start()
-        await env.cycles(cut)
-        in_flight = env.scoreboard.outstanding()
-        presented = sum(d.current is not None for d in env.drivers)
-        dut._log.info("reset at cycle %d with %d responses outstanding and %d requests presented", env.cycle, in_flight, presented)
-        traffic.stop()
-        await env.reset(cycles=3 + round_index)
-        if not env.model.is_initial():
-            env.fail("the model was not rebuilt by the reset")
-        await env.check_params()
+    for free_order, alloc_order in ((0, 2), (1, 0)):
+        await drain_pool(env)
+        word = 64 << free_order
+        base, span = largest_region(env, 16 * word, word)
+        words = span // word
+        spare_size = max(256, 1 << top)
+        spare, _ = largest_region(env, spare_size, spare_size, avoid=((base, span),))
+
+        # Blocks to free, one per bitmap word, each with a live buddy
+        await make_region(env, base, span, free_order)
+        frees = [base + w * word + (1 << free_order) for w in range(words)]
+
+        # Free blocks of the allocation order that do not merge
+        await make_region(env, spare, spare_size, alloc_order)
+        reservoir = [spare + (2 * i + 1 << alloc_order) for i in range(spare_size >> (alloc_order + 1))]
+        for index, page in enumerate(reservoir):
+            env.send(Request(Op.FREE, order=alloc_order, page=page), lane(env, index))
+        await env.settle()
+
+        tickets = []
+        for index, page in enumerate(frees):
+            tickets.append(env.send(Request(Op.FREE, order=free_order, page=page), lane(env, len(tickets))))
+            if index % 2 == 1:
+                tickets.append(env.send(Request(Op.ALLOC, order=alloc_order), lane(env, len(tickets))))
+        await env.settle()
+        allocs = [t for t in tickets if t.request.op == Op.ALLOC]
+        for ticket in tickets:
+            env.expect(ticket, Status.OK)
+        dut._log.info(
+            "%d frees of order %d in %d words with %d order-%d allocations: alloc latencies %s",
+            len(frees),
+            free_order,
+            words,
+            len(allocs),
+            alloc_order,
+            [t.latency for t in allocs],
+        )
         await env.check_free_counts()
+        await env.restart()
+    await env.finish()
 
-    env.set_backpressure(BACKPRESSURE[: env.streams])
-    await run_traffic(env, ops, seed=429)
-    env.set_backpressure([1.0] * env.streams)
+
+@tkv_test()
+async def test_whole_pool_top_order(dut):
+    """Every top-order block allocated in batches, NO_SPACE at every order,
+    then everything freed back to the initial pool."""
+    env = await Env.create(dut, seed=72, budget=400_000, name="whole pool at the top order")
+    build = env.build
+    top = build.max_order - 1
+    blocks = env.model.free_count(top)
+
+    tickets = []
+    remaining = blocks
+    while remaining:
+        count = min(BATCH_MAX, remaining)
+        tickets.append(env.send(Request(Op.BATCH, order=top, count=count), lane(env, len(tickets))))
+        remaining -= count
+    await env.settle()
+    for ticket in tickets:
+        env.expect(ticket, Status.OK)
+    if len(top_blocks(env)) != blocks or env.model.free_count(top):
+        env.fail(f"{len(top_blocks(env))} of {blocks} top-order blocks are live")
+    dut._log.info("%d blocks of order %d allocated in %d batches", blocks, top, len(tickets))
+    await drain_pool(env)
+
+    refused = []
+    for order in range(build.max_order):
+        for request in (Request(Op.ALLOC, order=order), Request(Op.BATCH, order=order, count=1), Request(Op.BATCH, order=order, count=BATCH_MAX)):
+            refused.append(env.send(request, lane(env, len(refused))))
+    await env.settle()
+    for ticket in refused:
+        env.expect(ticket, Status.NO_SPACE, [])
+    await env.check_free_counts()
+
     await env.free_all()
     await env.finish()
 
 
 @tkv_test()
-async def test_response_slots(dut):
-    """A stream whose responses are not taken stops at RSP_SLOTS, and the others go on."""
-    env = await Env.create(dut, seed=43, budget=40_000, name="response slots")
+async def test_lone_stream_back_to_back(dut):
+    """One stream requesting alone with responses taken at once."""
+    env = await Env.create(dut, seed=73, budget=200_000, name="lone stream back to back")
     build = env.build
-    blocked = 0
-    env.set_backpressure([0.0] + [1.0] * (env.streams - 1))
-    held = [env.send(Request(Op.ALLOC, order=0), blocked) for _ in range(build.rsp_slots + 3)]
-    others = [env.send(Request(Op.ALLOC, order=1), s) for s in range(1, env.streams) for _ in range(4)]
-    await env.cycles(200)
+    slots = build.rsp_slots
 
-    accepted = sum(t.accept_cycle is not None for t in held)
-    if accepted != build.rsp_slots:
-        env.fail(f"stream {blocked} had {accepted} requests accepted with no response taken, RSP_SLOTS is {build.rsp_slots}")
-    for ticket in others:
-        if not ticket.done:
-            env.fail(f"stream {ticket.stream} was held back by the blocked stream: {ticket.request.describe()} not answered")
+    for name in ("allocations", "allocate and free"):
+        start = len(env.scoreboard.history)
+        if name == "allocations":
+            for _ in range(64):
+                env.send(Request(Op.ALLOC, order=0, gap=0), 0)
+        else:
+            # Each free names the page that the model gave its allocation
+            state = {"issued": 0, "last": None}
 
-    env.set_backpressure([1.0] * env.streams)
-    await env.settle()
+            def source(stream: int, state=state, start=start):
+                if state["issued"] >= 96:
+                    env.drivers[stream].source = None
+                    return None
+                request = Request(Op.ALLOC, order=0, gap=0)
+                previous = state["last"]
+                if previous is not None and previous.op == Op.ALLOC:
+                    ticket = next(t for t in reversed(env.scoreboard.history[start:]) if t.request is previous)
+                    if ticket.expected_status == Status.OK:
+                        request = Request(Op.FREE, order=0, page=ticket.expected_pages[0], gap=0)
+                state["last"] = request
+                state["issued"] += 1
+                return request
 
-    # Every stream blocked at once fills its slots, then all are released
-    env.set_backpressure([0.0] * env.streams)
-    held = [env.send(Request(Op.ALLOC, order=0), s) for s in range(env.streams) for _ in range(build.rsp_slots + 1)]
-    await env.cycles(100)
-    for s in range(env.streams):
-        accepted = sum(t.accept_cycle is not None for t in held if t.stream == s)
-        if accepted != build.rsp_slots:
-            env.fail(f"stream {s} had {accepted} requests accepted with every stream blocked, RSP_SLOTS is {build.rsp_slots}")
-    env.set_backpressure([1.0] * env.streams)
-    await env.settle()
-    await env.free_all()
+            env.drivers[0].source = source
+        await env.settle()
+        tickets = env.scoreboard.history[start:]
+        cycles = [t.accept_cycle for t in tickets]
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        rate = (cycles[-1] - cycles[0]) / (len(cycles) - 1)
+        dut._log.info("%s on stream 0 alone: %.2f cycles per request, first gaps %s", name, rate, gaps[:8])
+
+        # From idle the first RSP_SLOTS requests are never held for slots.
+        # A lone stream loses its ready after an acceptance unless every
+        # order's queue is stocked, so each may still come one cycle late.
+        if name == "allocations" and any(gap > 2 for gap in gaps[: slots - 1]):
+            env.fail(f"the first {slots} requests of an idle stream were accepted {gaps[: slots - 1]} cycles apart")
+        if env.streams == 1:
+            env.measure("cycles per request", rate, CYCLES_PER_REQUEST_BOUND, f"{name}, {len(tickets)} requests")
+        await env.free_all()
     await env.finish()
 
 
 @tkv_test()
-async def test_reset_at_every_age(dut):
-    """A free that merges back to its initial block, an allocation and two full
-    batches back to back, with a reset at every cycle after the free's
-    acceptance up to its latency bound. Then resets in a burst of merging
-    frees on every stream, and under batches over scattered blocks once a
-    request has been inside for each longer age."""
-    env = await Env.create(dut, seed=44, budget=120_000, name="reset at every age")
-    build = env.build
-    for age in range(free_bound(build.max_order)):
-        block = await env.do(Request(Op.ALLOC, order=0))
-        env.expect(block, Status.OK)
-        free = env.send(Request(Op.FREE, order=0, page=block.pages[0], gap=0), 0)
-        env.send(Request(Op.ALLOC, order=0, gap=0), 1 % env.streams)
-        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 2 % env.streams)
-        env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=0), 3 % env.streams)
-        while free.accept_cycle is None:
-            await env.cycles(1)
-        await env.cycles(age)
-        in_flight = env.scoreboard.outstanding()
-        await env.reset(cycles=2)
-        dut._log.info("reset %d cycles after the free's acceptance edge with %d responses outstanding", age, in_flight)
-        if not env.model.is_initial():
-            env.fail("the model was not rebuilt by the reset")
-        await env.check_free_counts()
+async def test_batch_heavy_throughput(dut):
+    """Sustained traffic where most allocations are batches."""
+    env = await Env.create(dut, seed=74, budget=200_000, name="batch heavy throughput")
+    env.set_gaps(0, 0)
+    env.set_backpressure([1.0] * env.streams)
+    start = len(env.scoreboard.history)
+    traffic = RandomTraffic(env, env.build.random_ops // 2, seed=741, error_rate=0.0, batch_rate=0.6)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    tickets = env.scoreboard.history[start:]
+    rate = env.throughput(tickets)
+    batches = sum(t.request.op == Op.BATCH for t in tickets)
+    dut._log.info("%d requests, %d of them batches: %.2f cycles per accepted request", len(tickets), batches, rate)
+    env.measure("cycles per request", rate, CYCLES_PER_REQUEST_BOUND, f"{len(tickets)} requests, {batches} batches")
+    await env.check_free_counts()
+    await env.free_all()
+    await env.finish()
 
-    span = max(256, 1 << (build.max_order - 1))
-    for cut in (16, 48, 96):
-        await drain_pool(env)
-        base = usable_region(env, span)
-        await make_region(env, base, span, 0)
-        env.set_gaps(0, 0)
-        frees = [env.send(Request(Op.FREE, order=0, page=page), index % env.streams) for index, page in enumerate(range(base, base + span))]
-        while frees[0].accept_cycle is None:
-            await env.cycles(1)
-        await env.cycles(cut)
-        in_flight = env.scoreboard.outstanding()
-        await env.reset(cycles=2)
-        dut._log.info("reset %d cycles into a burst of %d frees with %d responses outstanding", cut, span, in_flight)
-        if not in_flight:
-            env.fail("no free was in flight at the reset")
-        if not env.model.is_initial():
-            env.fail("the model was not rebuilt by the reset")
-        await env.check_free_counts()
 
-    # A reset as soon as some request has been inside for each longer age
-    # in turn, under the batches and frees over one free page per leaf word
-    # that give the longest latencies. A request seen inside may answer at
-    # the reset edge itself, so an age is tried a few times. An age that
-    # no request reaches ends the search, because a request at any older age
-    # passed it first.
-    age, tries = 8, 0
-    while age < max(ALLOC_BOUND, free_bound(build.max_order)) - 1:
-        await drain_pool(env)
-        await leaf_word_pool(env, AGE_SEARCH_PAGES)
-        batches = LeafWordBatches(env, AGE_SEARCH_ROUNDS)
-        batches.start()
-        found = None
-        while found is None and env.busy():
-            await env.cycles(1)
-            for s, queue in enumerate(env.scoreboard.expected):
-                if env.monitors[s].held is None and any(env.cycle - t.accept_cycle == age for t in queue):
-                    found = s
-        batches.stop()
-        if found is None:
-            dut._log.info("no request stayed inside for %d cycles, so no longer age was tried", age + 1)
-            break
-        point = f"in_flight_at_reset.{age}"
-        before = tkv_cover.COVERAGE.hits[point]
-        await env.reset(cycles=2)
+class Alternator:
+    """Each stream allocates one block, frees it, and starts again. The free is
+    issued as soon as its allocation is accepted, with the page that the model
+    predicts, so the stream never waits for the response."""
+
+    def __init__(self, env: Env, order: int, ops: int):
+        self.env = env
+        self.order = order
+        self.ops = ops
+        self.issued = 0
+        self.last: list[Request | None] = [None] * env.streams
+
+    def start(self) -> None:
+        for driver in self.env.drivers:
+            driver.source = self.source
+
+    def accepted_ticket(self, request: Request) -> Ticket:
+        for ticket in reversed(self.env.scoreboard.history):
+            if ticket.request is request:
+                return ticket
+        self.env.fail(f"{request.describe()} was handed to the driver and never accepted")
+
+    def source(self, stream: int) -> Request | None:
+        if self.issued >= self.ops:
+            self.env.drivers[stream].source = None
+            return None
+        request = Request(Op.ALLOC, order=self.order, gap=0)
+        previous = self.last[stream]
+        if previous is not None and previous.op == Op.ALLOC:
+            ticket = self.accepted_ticket(previous)
+            if ticket.expected_status == Status.OK:
+                request = Request(Op.FREE, order=self.order, page=ticket.expected_pages[0], gap=0)
+        self.last[stream] = request
+        self.issued += 1
+        return request
+
+
+@tkv_test()
+async def test_alternating_alloc_free(dut):
+    """Allocate and free at one order on every stream, with the accepted rate measured."""
+    env = await Env.create(dut, seed=55, budget=200_000, name="alternating alloc and free")
+    top = env.build.max_order - 1
+    ops = 60 * env.streams + 60
+    rates = {}
+
+    for order in sorted({0, top // 2, top}):
+        start = len(env.scoreboard.history)
+        alternator = Alternator(env, order, ops)
+        alternator.start()
+        await env.settle()
+        tickets = env.scoreboard.history[start:]
+        for ticket in tickets:
+            if ticket.status != Status.OK:
+                env.fail(f"{ticket.request.describe()} returned {ticket.status} in the alternating run")
+        cycles = tickets[-1].accept_cycle - tickets[0].accept_cycle
+        rate = (len(tickets) - 1) / cycles if cycles else 0.0
+        rates[order] = rate
+        env.measure("accepted per cycle", rate, 1 / CYCLES_PER_REQUEST_BOUND, f"order {order}, {len(tickets)} requests over {cycles} cycles")
+        frees = [t.latency for t in tickets if t.request.op == Op.FREE]
+        allocs = [t.latency for t in tickets if t.request.op == Op.ALLOC]
+        dut._log.info(
+            "alternating at order %d on %d streams: %d requests accepted over %d cycles, %.3f per cycle (target %.1f)",
+            order,
+            env.streams,
+            len(tickets),
+            cycles,
+            rate,
+            1 / CYCLES_PER_REQUEST_BOUND,
+        )
+        dut._log.info("  alloc latency %s, target %d", summary(allocs), ALLOC_BOUND)
+        dut._log.info("  free latency %s, target %d", summary(frees), free_bound(env.build.max_order))
         await env.check_free_counts()
-        tries += 1
-        if tkv_cover.COVERAGE.hits[point] > before or tries == AGE_TRIES:
-            dut._log.info("reset at age %d after %d tries, %s", age, tries, "hit" if tkv_cover.COVERAGE.hits[point] > before else "not hit")
-            age, tries = age + 1, 0
+        await env.free_all()
+
+    dut._log.info("accepted requests per cycle by order: %s", {k: round(v, 3) for k, v in rates.items()})
     await env.finish()

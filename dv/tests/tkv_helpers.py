@@ -2,9 +2,15 @@
 
 from __future__ import annotations
 
-from tkv_env import BATCH_MAX, Env, Request, Ticket
-from tkv_model import Op, Status
+import copy
+from typing import Optional
 
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+from tkv_env import BATCH_MAX, Env, Request, TestbenchError, Ticket
+from tkv_model import BuddyModel, Op, Status
+from tkv_traffic import RandomTraffic, drain_pool, top_blocks
 
 def lane(env: Env, index: int) -> int:
     return index % env.streams
@@ -107,3 +113,253 @@ def usable_region(env: Env, pages: int, avoid: tuple[int, ...] = ()) -> int:
             return base
     env.fail(f"no unreserved run of {pages} pages")
     return -1
+
+
+def stagger(env: Env, index: int) -> int:
+    """Presentation gap that lines requests on separate streams up one cycle
+    apart. On one stream the queue does that already."""
+    return index if env.streams > 1 else 0
+
+
+def clone(env: Env) -> BuddyModel:
+    return copy.deepcopy(env.model)
+
+
+def free_state(model: BuddyModel) -> list[list[int]]:
+    return [model.free_blocks(order) for order in range(model.max_order)]
+
+
+def summary(values: list[int]) -> str:
+    if not values:
+        return "none"
+    return f"{len(values)} responses, mean {sum(values) / len(values):.1f}, max {max(values)} cycles"
+
+
+async def take_blocks(env: Env, order: int, count: int) -> list[int]:
+    """On a drained pool, free enough top blocks and allocate count blocks of
+    the order from them, lowest first. The pool is drained again afterwards."""
+    top = env.build.max_order - 1
+    per_block = 1 << (top - order)
+    needed = -(-count // per_block)
+    tops = top_blocks(env)[:needed]
+    if len(tops) < needed:
+        env.fail(f"only {len(tops)} live top-order blocks, {needed} needed for {count} order-{order} blocks")
+    for index, page in enumerate(tops):
+        env.send(Request(Op.FREE, order=top, page=page), lane(env, index))
+    await env.settle()
+    tickets = []
+    remaining = count
+    while remaining:
+        size = min(BATCH_MAX, remaining)
+        tickets.append(env.send(Request(Op.BATCH, order=order, count=size), 0))
+        remaining -= size
+    await env.settle()
+    pages = []
+    for ticket in sorted(tickets, key=lambda t: t.sequence):
+        env.expect(ticket, Status.OK)
+        pages.extend(ticket.pages)
+    await drain_pool(env)
+    return pages
+
+
+async def free_with_live_buddy(env: Env, pages: list[int], order: int, wanted: int) -> list[int]:
+    """Free wanted blocks of the order whose buddies stay live, so nothing merges."""
+    chosen = []
+    for page in pages:
+        if len(chosen) < wanted and env.model.live.get(page) == order and env.model.live.get(page ^ (1 << order)) == order:
+            if page ^ (1 << order) not in chosen:
+                chosen.append(page)
+    if len(chosen) < wanted:
+        env.fail(f"only {len(chosen)} order-{order} blocks with a live buddy, {wanted} wanted")
+    for index, page in enumerate(chosen):
+        env.send(Request(Op.FREE, order=order, page=page), lane(env, index))
+    await env.settle()
+    for page in chosen:
+        if page not in env.model.free_blocks(order):
+            env.fail(f"freeing order-{order} block {page} with a live buddy did not leave it free at order {order}")
+    return chosen
+
+
+async def live_buddies(env: Env, order: int) -> tuple[int, int]:
+    """On a drained pool, two live buddies of the order taken from one top block."""
+    top = env.build.max_order - 1
+    if order == top:
+        blocks = top_blocks(env)
+        if len(blocks) < 2:
+            env.fail("fewer than two live top-order blocks")
+        return blocks[0], blocks[1]
+    low, high = await take_blocks(env, order, 2)
+    if high != low ^ (1 << order):
+        env.fail(f"order-{order} blocks {low} and {high} from one top block are not buddies")
+    return low, high
+
+
+async def reset_pool(env: Env) -> None:
+    await env.free_all()
+    await drain_pool(env)
+
+
+BACKPRESSURE = [1.0, 0.8, 0.5, 1.0, 0.25, 0.9, 0.6, 0.7]
+
+
+async def run_traffic(env: Env, ops: int, seed: int) -> RandomTraffic:
+    traffic = RandomTraffic(env, ops, seed)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    return traffic
+
+
+def ordered(tickets: list[Ticket]) -> list[Ticket]:
+    return sorted(tickets, key=lambda t: t.sequence)
+
+
+async def free_blocks(env: Env, pages: list[int], order: int) -> None:
+    for index, page in enumerate(pages):
+        env.send(Request(Op.FREE, order=order, page=page), index % env.streams)
+    await env.settle()
+    for page in pages:
+        if page not in env.model.free_blocks(order):
+            env.fail(f"order-{order} block {page} is not free at its own order after its free")
+
+
+# The ports gate o_req_ready and o_rsp_valid with the registered reset, so
+# both read low from the cycle after the first edge with i_rst_n low
+RESET_QUIET_AFTER = 1
+
+
+RESET_LENGTHS = (1, 2, 3)
+
+
+QUEUE_DEPTH = 16
+
+
+# Writes land in the middle of the low phase, after the environment has
+# driven and checked the cycle and before the rising edge that closes it
+MID_CYCLE_PS = 250
+
+
+KINDS = ("alloc", "free", "batch", "reserved")
+
+
+class PortWatch:
+    """o_req_ready and o_rsp_valid in every cycle, after the inputs of the cycle are driven."""
+
+    def __init__(self, env: Env):
+        self.env = env
+        self.ready: dict[int, Optional[int]] = {}
+        self.valid: dict[int, Optional[int]] = {}
+        self._task = cocotb.start_soon(self._sample())
+
+    async def _sample(self) -> None:
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            ready, valid = dut.o_req_ready.value, dut.o_rsp_valid.value
+            self.ready[cycle] = int(ready) if ready.is_resolvable else None
+            self.valid[cycle] = int(valid) if valid.is_resolvable else None
+
+    def quiet(self, first: int, last: int, what: str) -> None:
+        for cycle in range(first, last + 1):
+            if cycle not in self.ready:
+                self.env.fail(f"{what}: the ports were not sampled in cycle {cycle}")
+            ready, valid = self.ready[cycle], self.valid[cycle]
+            if ready != 0 or valid != 0:
+                self.env.fail(
+                    f"{what}: o_req_ready {ready} and o_rsp_valid {valid} in cycle {cycle}, "
+                    f"where both must be low from cycle {first} to cycle {last}"
+                )
+
+    def ready_low(self, first: int, last: int, what: str) -> None:
+        for cycle in range(first, last + 1):
+            ready = self.ready.get(cycle, -1)
+            if ready != 0:
+                self.env.fail(f"{what}: o_req_ready {ready} in cycle {cycle}, where it must be low from cycle {first} to cycle {last}")
+
+
+async def mid_cycle(env: Env) -> None:
+    await FallingEdge(env.dut.i_clk)
+    await Timer(MID_CYCLE_PS, "ps")
+    env.raise_error()
+
+
+def pull_reset(env: Env, cycles: int) -> int:
+    """Drive i_rst_n low in the middle of the current cycle, so that the
+    edge closing it and the next cycles - 1 edges see it low. The
+    environment takes over from the next falling edge. Returns the cycle."""
+    env.reset_done.clear()
+    env.budget += env.init_budget()
+    env.reset_cycles = cycles
+    env._apply_reset()
+    return env.cycle
+
+
+async def follow_reset(env: Env, watch: PortWatch, reset_cycle: int, what: str) -> None:
+    """After a pulled reset, present a request on every stream through the
+    initialization and check that the ports stay quiet until it ends."""
+    await env.reset_done.wait()
+    env.raise_error()
+    waiting = [env.send(Request(Op.ALLOC, order=0, gap=0), stream) for stream in range(env.streams)]
+    await env.wait_init()
+    last_busy = env.init_last_busy
+    if last_busy is None:
+        env.fail(f"{what}: no STATUS read saw INIT_BUSY 1 after the reset")
+    watch.quiet(reset_cycle + RESET_QUIET_AFTER, last_busy, what)
+    await env.settle()
+    for ticket in waiting:
+        if ticket.accept_cycle <= last_busy:
+            env.fail(f"{what}: {ticket.request.describe()} accepted at cycle {ticket.accept_cycle}, STATUS.INIT_BUSY read 1 for cycle {last_busy}")
+        env.expect(ticket, Status.OK)
+
+
+async def check_fresh_pool(env: Env, seed: int, ops: int) -> None:
+    """Random traffic on a pool that must be exactly the initial one, then everything back."""
+    await env.free_all()
+    traffic = RandomTraffic(env, ops, seed)
+    traffic.start()
+    await env.settle()
+    traffic.stop()
+    await env.free_all()
+
+
+async def present_at(env: Env, request: Request, stream: int, cycle: int) -> Ticket:
+    """Present a request first in the given cycle."""
+    while env.cycle < cycle - 1:
+        await RisingEdge(env.dut.i_clk)
+        env.raise_error()
+    if env.cycle != cycle - 1:
+        raise TestbenchError(f"a request for cycle {cycle} was asked for at cycle {env.cycle}")
+    request.gap = 0
+    return env.send(request, stream)
+
+
+async def quiet_engine(env: Env) -> None:
+    await env.settle()
+    await env.wait_idle()
+    await env.cycles(64)
+
+
+async def prepare(env: Env, kind: str) -> Request:
+    """State for a lone request of the kind, and the request."""
+    if kind == "alloc":
+        return Request(Op.ALLOC, order=0)
+    if kind == "batch":
+        return Request(Op.BATCH, order=0, count=BATCH_MAX)
+    if kind == "reserved":
+        return Request(3, order=0)
+    # A block whose buddy is free, so the free merges. Blocks next to a
+    # reserved page have no free buddy and are skipped.
+    for _ in range(8):
+        ticket = await env.do(Request(Op.ALLOC, order=0))
+        env.expect(ticket, Status.OK)
+        page = ticket.pages[0]
+        if page ^ 1 in env.model.free_blocks(0):
+            return Request(Op.FREE, order=0, page=page)
+    env.fail("eight order-0 allocations found no block with a free buddy")
+    return Request(Op.FREE)
+
+
+def copy_request(request: Request) -> Request:
+    return Request(request.op, request.order, request.count, request.page)
