@@ -571,10 +571,24 @@ Findings of the tests
      - A copy of the design without the walker bubble passed every test that
        loads the walker, and no test starts the bubble.
      - Low
-     - No change in the design. The port hold lets through at most one
-       starving read for each order that joins a wait, so the bubble is a
-       backup. Its cover point is listed as never hit.
-     - ``test_refill_behind_early_frees``, ``test_refill_wait_grows``
+     - The bubble stays as a backup of the port hold, because the bound
+       that would make it unneeded does not hold. The hold stops new frees
+       that probe a hungry map, but not the ones already past the port. A
+       probe added to a scratch copy of the issue unit saw two starving reads
+       in one wait that only order 0 had joined, in a run of
+       ``test_refill_meets_low_inserts`` on the chain build. By reasoning,
+       not by a test, frees accepted while an allocation in the slot waits
+       for an older free's merge depth can add more, since they are read back
+       to back once it fires. The issue unit testbench drives the bubble
+       directly and checks every read against a model of the rule. It fails
+       on copies without the bubble, with a bubble of two decisions and with
+       a start on the sixth read. The top-level cover point stays listed as
+       never hit.
+     - Issue unit testbench ``dv/unit/issue``
+       (``test_bubble_under_starving_frees``,
+       ``test_bubble_among_mixed_frees``, ``test_no_bubble_without_hunger``,
+       ``test_no_bubble_for_unprobed_map``), ``test_refill_behind_early_frees``
+       and ``test_refill_wait_grows`` at the top level
    * - W5
      - With the FREE's claim left out of the repeat test, a lone stream's
        FREE F0 whose buddy is free and queued, then a BATCH of 16 at order 0

@@ -86,7 +86,8 @@ operation, order and status at the port, batch counts 1 to 16, a batch
 refused after a partial find, each corner case of the requirements, one
 point for each row of ``design_review.rst``,
 the start of the issue unit's walker bubble (read through a probe of
-``bubble_r``, which no test reaches), contention of 1 to NUM_STREAMS
+``bubble_r``, which no top-level test reaches, although the issue unit
+testbench starts it), contention of 1 to NUM_STREAMS
 requests in flight from the interval-overlap statistic of *Development of
 Scenario-Based Fault Injection Platform and Its Application Study*,
 Section 3, a response held back on each stream, and a reset or REINIT with a

@@ -131,7 +131,8 @@ KNOWN_UNHIT = {
     "review.W8": "an assertion finding, and a_stopped_grants_nothing in tkv_frontend checks in every test that the grant it rules out never happens",
     "review.W9": "a unit bench connection and a comment, with no top-level situation, fifo_random in the bank RAM unit test covers it",
     "walker.bubble": "the bubble starts on the fifth early read of a free that probes a map the turn owner waits for, "
-    "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then",
+    "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then. "
+    "The issue unit testbench in dv/unit/issue starts it and checks it",
 }
 # A reset at age A needs a request that is answered A+2 or more cycles after
 # its acceptance. The longest latency of make test is 19 cycles, and

@@ -79,7 +79,7 @@ The ports, registers and behaviour are specified in
 | `sw/include/` | C register header |
 | `dv/model/` | Python reference models of the allocator and the registers, and the interval-overlap statistic |
 | `dv/tb/`, `dv/tests/` | cocotb environment, bounds, known misses, cover points, coverage scripts and the top-level tests |
-| `dv/unit/` | Unit testbenches of the storage, free map, refill walker, order table, planner, initializer and register block |
+| `dv/unit/` | Unit testbenches of the storage, free map, refill walker, order table, planner, issue unit, initializer and register block |
 | `dv/formal/` | SymbiYosys harnesses and their `.sby` files |
 | `dv/mutants/` | The table of deliberate test bugs and the runner that applies each to a copy |
 | `syn/` | Elaboration, the ASAP7 flow set-up, the layout table script and the gate-level run |
@@ -406,10 +406,11 @@ Each item gives what is missing or missed and why.
   owner waited.
 - Mutant d02 is waived: it changes a reset value that is never read, which
   was found by reading the RTL, not by a proof.
-- The walker bubble has never started in a test, and a copy without it
-  passes the refill tests, because the tests reach at most two starving
-  reads past the port hold where the bubble needs five. It stays as a backup
-  of the hold.
+- The walker bubble has never started in a top-level test, and a copy
+  without it passes the refill tests, because they reach at most two
+  starving reads past the port hold where the bubble needs five. It stays as
+  a backup of the hold. The issue unit testbench (`dv/unit/issue`) starts it
+  and checks its reads against a model of the rule.
 - The idle wait `W` of a REINIT is not visible at the ports. The testbench
   bounds it from the responses, exactly on an idle engine and with about 200
   cycles of drain allowance under traffic.
