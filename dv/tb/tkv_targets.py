@@ -110,6 +110,10 @@ FIGURES = {
     "turn valid to response, quiet engine": False,
     "turn hold, level-1 words": False,
     "turn valid to response, level-1 words": False,
+    # The batch behind a spilled queue from its first valid cycle, beside its
+    # latency from acceptance, against H plus the allocation bound
+    "batch valid to response": False,
+    "batch valid to response, level-1 words": False,
 }
 
 

@@ -10,7 +10,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import tkv_cover
-from tkv_env import BATCH_MAX, Env, Request, Ticket, tkv_test
+from tkv_env import ALLOCATING, BATCH_MAX, Env, Request, Ticket, tkv_test
 from tkv_helpers import (
     QUEUE_DEPTH,
     free_blocks,
@@ -940,9 +940,10 @@ def order0_replay(free: list[int], tickets: list[Ticket]) -> dict[int, list[int]
     return pages
 
 
-async def run_long_refill(env: Env, case: LongRefill) -> Optional[tuple[Ticket, Ticket]]:
+async def run_long_refill(env: Env, case: LongRefill, from_valid: bool = False) -> Optional[tuple[Ticket, Ticket]]:
     """Lay out the case, time the batch on the quiet layout, then run the
-    requests of the case around it and check them. Returns the batch and
+    requests of the case around it and check them. With from_valid the
+    batch is also timed from its first valid cycle. Returns the batch and
     the quiet one, or None where the case does not fit the build."""
     dut = env.dut
     build = env.build
@@ -1035,17 +1036,37 @@ async def run_long_refill(env: Env, case: LongRefill) -> Optional[tuple[Ticket, 
     if not case.taken:
         env.measure("alloc delay by free", held.latency - idle.latency, DELAY_BOUND, f"{summary}; {idle.latency} cycles on the quiet layout")
 
+    # The wait that the port hold moves out of the latency. The batch holds
+    # the turn from its first valid cycle when every older allocation was
+    # accepted before it presented.
+    valid_bound = hold_bound + ALLOC_BOUND
+    older = [t.accept_cycle for t in env.scoreboard.history if t.request.op in ALLOCATING and t.accept_cycle is not None and t.sequence < held.sequence]
+    from_turn = not older or max(older) < held.present_cycle
+    if from_valid and from_turn:
+        env.measure(
+            "batch valid to response" + (", level-1 words" if case.level1 else ""),
+            held.from_valid,
+            valid_bound,
+            f"{summary}; presented at cycle {held.present_cycle}, accepted at {held.accept_cycle}, answered at {held.response_cycle}",
+        )
+    elif from_valid:
+        dut._log.info("%s: the batch does not hold the turn from its first valid cycle, so it is not timed from there", name)
+
     dut._log.info("%s", summary)
     dut._log.info(
         "%s: the batch takes %d blocks from outside the queue, held %d cycles at the port against H %d, answered after "
-        "%d cycles (%d on the quiet layout), %d from valid; the free behind it %s, latencies %d and %d of %d",
+        "%d cycles against %d (%d on the quiet layout), %d from valid against H + %d = %d; the free behind it %s, "
+        "latencies %d and %d of %d",
         name,
         needed,
         held.port_hold,
         hold_bound,
         held.latency,
+        ALLOC_BOUND,
         idle.latency,
         held.from_valid,
+        ALLOC_BOUND,
+        valid_bound,
         behind_what,
         second.latency,
         third.latency,
@@ -1055,12 +1076,14 @@ async def run_long_refill(env: Env, case: LongRefill) -> Optional[tuple[Ticket, 
     return held, idle
 
 
-async def long_refills(env: Env, cases: tuple[LongRefill, ...]) -> None:
+async def long_refills(env: Env, cases: tuple[LongRefill, ...], from_valid: bool = False) -> None:
     """Every case that fits the build, then the longest waits of the batch."""
     hold: Optional[tuple[int, str]] = None
     delay: Optional[tuple[int, str]] = None
+    latency: Optional[tuple[int, str]] = None
+    valid: Optional[tuple[int, str]] = None
     for case in cases:
-        result = await run_long_refill(env, case)
+        result = await run_long_refill(env, case, from_valid)
         if result is None:
             continue
         held, idle = result
@@ -1068,7 +1091,11 @@ async def long_refills(env: Env, cases: tuple[LongRefill, ...]) -> None:
             hold = (held.port_hold, case.name)
         if delay is None or held.latency - idle.latency > delay[0]:
             delay = (held.latency - idle.latency, case.name)
-    if hold is None or delay is None:
+        if latency is None or held.latency > latency[0]:
+            latency = (held.latency, case.name)
+        if valid is None or held.from_valid > valid[0]:
+            valid = (held.from_valid, case.name)
+    if hold is None or delay is None or latency is None or valid is None:
         env.fail("no case fitted the pool, so no batch waited for a long refill")
     env.dut._log.info(
         "longest wait of the batch for its blocks: %d cycles at the port (%s), %d cycles over its latency on the quiet layout (%s)",
@@ -1076,6 +1103,13 @@ async def long_refills(env: Env, cases: tuple[LongRefill, ...]) -> None:
         hold[1],
         delay[0],
         delay[1],
+    )
+    env.dut._log.info(
+        "longest answer of the batch: %d cycles from acceptance (%s), %d cycles from its first valid cycle (%s)",
+        latency[0],
+        latency[1],
+        valid[0],
+        valid[1],
     )
     await env.restart()
     await env.finish()
@@ -1104,6 +1138,8 @@ async def test_free_behind_spilled_refill(dut):
     """As test_free_behind_long_refill, but the queue holds every free
     order-0 block, and frees of new blocks below it push its last blocks
     out to the bitmap before the merging frees take queued blocks away.
-    The pushed blocks sit one per leaf word, or one per level-1 word."""
+    The pushed blocks sit one per leaf word, or one per level-1 word. The
+    batch is also timed from its first valid cycle, against H plus the
+    allocation bound."""
     env = await Env.create(dut, seed=714, budget=400_000, name="free behind spilled refill")
-    await long_refills(env, SPILLED_REFILLS)
+    await long_refills(env, SPILLED_REFILLS, from_valid=True)
