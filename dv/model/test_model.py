@@ -9,6 +9,7 @@ import pytest
 
 from overlap import format_overlap, overlap_shares, overlap_times
 from tkv_model import BuddyModel, Op, Status
+from tkv_reg_model import CTRL, CTRL_REINIT, RSV_BASE, RSV_COUNT, RegisterModel
 
 FIELD_LIMIT = 1 << 32
 
@@ -538,6 +539,34 @@ def test_reset_restores_initial_pool():
     assert model.is_initial()
     assert not model.live
     model.check_invariants()
+
+
+def test_range_writes_during_a_build():
+    # A build keeps the ranges of its start, and the registers read back what was written
+    regs = RegisterModel(1 << 12, 4, 1, 2, 6, reserved=[(5, 6)])
+    pool = regs.build_model()
+    regs.write(RSV_BASE, 100, 0xF, pool)
+    regs.write(RSV_COUNT, 7, 0xF, pool)
+    assert regs.expected(RSV_BASE, pool) == 100 and regs.expected(RSV_COUNT, pool) == 7
+    assert regs.build_model().reserved_entries == ((5, 6), (0, 0))
+
+    # REINIT takes the registers of its write, and writes during it wait for the next one
+    regs.write(CTRL, CTRL_REINIT, 0xF, pool)
+    regs.write(RSV_COUNT + 4, 3, 0xF, pool)
+    regs.write(RSV_BASE + 4, 9, 0xF, pool)
+    regs.write(CTRL, CTRL_REINIT, 0xF, pool)
+    assert regs.build_model().reserved_entries == ((100, 7), (0, 0))
+    regs.init_done()
+    regs.write(CTRL, CTRL_REINIT, 0xF, pool)
+    assert regs.build_model().reserved_entries == ((100, 7), (9, 3))
+
+    # A reset brings the parameters back for the registers and the build
+    regs.write(RSV_BASE, 200, 0xF, pool)
+    regs.reset()
+    assert regs.ranges == [(5, 6), (0, 0)]
+    assert regs.build_model().reserved_entries == ((5, 6), (0, 0))
+    regs.write(CTRL, CTRL_REINIT, 0xF, pool)
+    assert regs.build_model().reserved_entries == ((5, 6), (0, 0))
 
 
 def test_invariant_check_catches_corruption():

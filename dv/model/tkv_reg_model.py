@@ -263,6 +263,10 @@ class RegisterModel:
         self.wmark = [0] * self.max_order
         self.rsv_base = [base for base, _ in self.parameter_ranges]
         self.rsv_count = [count for _, count in self.parameter_ranges]
+        # A build keeps the ranges of its start, so range writes during it
+        # change the registers and not the pool
+        self.build_ranges = list(self.parameter_ranges)
+        self.building = False
         self.log.reset()
         # Interrupt bits that must be set, and those that may be set after traffic
         self.irq_must = IRQ_INIT_DONE
@@ -298,6 +302,10 @@ class RegisterModel:
     def pool_model(self) -> BuddyModel:
         """Buddy model whose initial pool is the one the range registers give."""
         return BuddyModel(self.num_pages, self.max_order, reserved=self.ranges)
+
+    def build_model(self) -> BuddyModel:
+        """Buddy model whose initial pool is the one of the last build started."""
+        return BuddyModel(self.num_pages, self.max_order, reserved=self.build_ranges)
 
     def avail(self, pool: BuddyModel, order: int) -> int:
         return sum(pool.free_count(j) << (j - order) for j in range(order, self.max_order))
@@ -373,6 +381,10 @@ class RegisterModel:
         effects: dict = {}
         if address == CTRL:
             effects["reinit"] = bool(lanes & CTRL_REINIT)
+            # A second REINIT during a build changes nothing
+            if effects["reinit"] and not self.building:
+                self.building = True
+                self.build_ranges = self.ranges
         elif address == IRQ_STATUS:
             cleared = lanes & IRQ_ALL
             effects["cleared"] = cleared
@@ -412,6 +424,7 @@ class RegisterModel:
 
     def init_done(self) -> None:
         self.irq_must |= IRQ_INIT_DONE
+        self.building = False
 
 
 def error_record(ticket) -> Optional[ErrorRecord]:

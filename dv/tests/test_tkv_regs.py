@@ -26,6 +26,7 @@ from tkv_env import (
     Request,
     TestbenchError,
     Ticket,
+    init_walk,
     tkv_test,
 )
 from tkv_helpers import copy_request, lane, prepare, present_at, quiet_engine, timeline
@@ -296,7 +297,7 @@ class Bench:
         self.reinit_cycle = write_cycle
         env.note_reinit(write_cycle)
         env.dut._log.info("CTRL.REINIT written in cycle %d", write_cycle)
-        env.scoreboard.model = self.regs.pool_model()
+        env.scoreboard.model = self.regs.build_model()
 
         first = True
         last_busy = write_cycle
@@ -1547,6 +1548,155 @@ async def test_reg_reinit(dut):
     await env.check_free_counts()
     dut._log.info("rebuild lengths %s cycles", bench.reinit_durations)
     await env.finish()
+
+
+async def write_ranges_in_build(bench: Bench, ranges: list[tuple[int, int]], what: str) -> list[Transfer]:
+    """Every range register written back to back and then read back, meant
+    to fall inside a build. Returns the transfers, whose cycles the caller
+    checks against the last STATUS read with INIT_BUSY 1."""
+    regs = bench.regs
+    writes = []
+    for i, (base, count) in enumerate(ranges):
+        writes.append(Transfer(RSV_BASE + 4 * i, write=True, data=base))
+        writes.append(Transfer(RSV_COUNT + 4 * i, write=True, data=count))
+    await bench.port.run(writes)
+    for transfer in writes:
+        if transfer.error:
+            bench.fail(f"{what}: the write of 0x{transfer.data:x} to {regs.name(transfer.address)} in cycle {transfer.cycle} returned PSLVERR")
+        regs.write(transfer.address, transfer.data, transfer.strobe, bench.model)
+    reads = await bench.port.run([Transfer(transfer.address) for transfer in writes])
+    for transfer in reads:
+        expected = regs.expected(transfer.address, bench.model)
+        if transfer.error or transfer.value != expected:
+            bench.fail(
+                f"{what}: {regs.name(transfer.address)} reads 0x{transfer.value:x} with PSLVERR {transfer.error} in cycle "
+                f"{transfer.cycle}, expected 0x{expected:x} right after its write"
+            )
+    return writes + reads
+
+
+def inside_build(bench: Bench, transfers: list[Transfer], start: int, what: str) -> None:
+    """The transfers must fall after the start of the build and before the
+    last STATUS read that returned INIT_BUSY 1."""
+    last_busy = bench.env.init_busy_before
+    first = min(transfer.cycle for transfer in transfers)
+    last = max(transfer.cycle for transfer in transfers)
+    if last_busy is None or not start < first <= last < last_busy:
+        raise TestbenchError(
+            f"{what}: the range accesses ran in cycles {first} to {last}, the build started at cycle {start} and "
+            f"STATUS.INIT_BUSY last read 1 for cycle {last_busy}, so they did not fall inside the build"
+        )
+
+
+def distinct_ranges(bench: Bench, make: Callable, taken: list[list[tuple[int, int]]]) -> list[tuple[int, int]]:
+    """Ranges whose initializer walk differs from every walk in taken, so
+    that both the pool and the build time tell them apart."""
+    build = bench.build
+    walks = [init_walk(BuddyModel(build.num_pages, build.max_order, reserved=ranges)) for ranges in taken]
+    for _ in range(16):
+        ranges = make(build, bench.rng)
+        if init_walk(BuddyModel(build.num_pages, build.max_order, reserved=ranges)) not in walks:
+            return ranges
+    raise TestbenchError(f"16 draws of reserved ranges found none whose walk differs from {walks}")
+
+
+async def check_build(bench: Bench, misses: int, what: str, give_back: bool = True) -> None:
+    """The build must have taken the time of the ranges at its start and
+    built their pool. misses is the count of initialization misses before it."""
+    env = bench.env
+    if len(env.init_misses) > misses:
+        env.fail(f"{what} did not take the time of the ranges at its start: {env.init_misses[misses]}")
+    try:
+        await check_new_pool(bench, " after " + what, give_back)
+    except TestbenchError as error:
+        raise TestbenchError(f"{what} did not build the pool of the ranges at its start: {error}") from error
+
+
+async def write_in_reinit(bench: Bench, ranges: list[tuple[int, int]], what: str) -> list[Transfer]:
+    """The range writes, from the cycle after the CTRL.REINIT write of bench.reinit."""
+    while bench.reinit_cycle is None:
+        await RisingEdge(bench.env.dut.i_clk)
+    return await write_ranges_in_build(bench, ranges, what)
+
+
+@tkv_test()
+async def test_reg_rsv_write_during_reset_build(dut):
+    """Writes of every RSV_BASE_i and RSV_COUNT_i while STATUS.INIT_BUSY
+    reads 1 in the build after a reset. Each write returns no PSLVERR and
+    reads back at once. The build keeps the parameter ranges, in its pool
+    and in its time, and the next REINIT builds the written ranges."""
+    bench = await Bench.create(dut, seed=316, budget=100_000, name="range writes during the build after reset")
+    env = bench.env
+    parameters = list(bench.regs.parameter_ranges)
+    written = distinct_ranges(bench, new_ranges, [parameters])
+
+    # Writes right after the reset release
+    misses = len(env.init_misses)
+    resetting = cocotb.start_soon(env.reset())
+    while not env.initializing or env.in_reset:
+        await RisingEdge(dut.i_clk)
+    release = env.release_cycle
+    bench.after_reset()
+    transfers = await write_ranges_in_build(bench, written, "build after reset")
+    await resetting
+    inside_build(bench, transfers, release, "build after reset")
+    dut._log.info("ranges %s written in cycles %d to %d of the build after the reset", written, transfers[0].cycle, transfers[-1].cycle)
+    await check_build(bench, misses, "the build after reset with range writes")
+
+    misses = len(env.init_misses)
+    await bench.reinit()
+    await check_build(bench, misses, "the REINIT after them", give_back=False)
+    await bench.finish()
+
+
+@tkv_test()
+async def test_reg_rsv_write_during_reinit_build(dut):
+    """Writes of every RSV_BASE_i and RSV_COUNT_i while STATUS.INIT_BUSY
+    reads 1 in a build started by CTRL.REINIT. Each write returns no
+    PSLVERR and reads back at once. The build keeps the ranges of the
+    REINIT write, in its pool and in its time, and the next REINIT builds
+    the written ranges. Writes in a build that a reset follows are lost,
+    and the REINIT after the reset builds the parameter ranges."""
+    bench = await Bench.create(dut, seed=317, budget=150_000, name="range writes during a build after REINIT")
+    env = bench.env
+    parameters = list(bench.regs.parameter_ranges)
+    started = distinct_ranges(bench, second_ranges, [parameters])
+    during = distinct_ranges(bench, new_ranges, [parameters, started])
+    lost = distinct_ranges(bench, second_ranges, [parameters, started, during])
+
+    # Build of the ranges written before the REINIT
+    await write_ranges(bench, started)
+    misses = len(env.init_misses)
+    writer = cocotb.start_soon(write_in_reinit(bench, during, "build after REINIT"))
+    await bench.reinit()
+    transfers = await writer
+    inside_build(bench, transfers, bench.last_reinit[0], "build after REINIT")
+    dut._log.info("ranges %s written in cycles %d to %d of the build of %s", during, transfers[0].cycle, transfers[-1].cycle, started)
+    await check_build(bench, misses, "the build after REINIT with range writes")
+
+    misses = len(env.init_misses)
+    await bench.reinit()
+    await check_build(bench, misses, "the REINIT after them")
+
+    # Writes in a build that a reset follows
+    misses = len(env.init_misses)
+    writer = cocotb.start_soon(write_in_reinit(bench, lost, "build before a reset"))
+    await bench.reinit()
+    transfers = await writer
+    inside_build(bench, transfers, bench.last_reinit[0], "build before a reset")
+    if len(env.init_misses) > misses:
+        env.fail(f"the build before a reset did not take the time of the ranges at its start: {env.init_misses[misses]}")
+    await bench.quiesce()
+    await env.check_free_counts()
+    await bench.check_all(" after range writes in the build before a reset")
+    await env.reset()
+    bench.after_reset()
+    await bench.check_all(" after the reset that follows range writes in a build")
+    await env.check_free_counts()
+    misses = len(env.init_misses)
+    await bench.reinit()
+    await check_build(bench, misses, "the REINIT after the reset", give_back=False)
+    await bench.finish()
 
 
 # The REINIT write falls this many cycles after the volley rises. Several
