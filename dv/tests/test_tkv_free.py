@@ -22,6 +22,7 @@ from tkv_model import Op, Status
 from tkv_targets import free_bound
 from tkv_traffic import carve, drain_pool, top_blocks
 
+
 @tkv_test()
 async def test_merge_every_order(dut):
     env = await Env.create(dut, seed=21, budget=200_000, name="merge every order")

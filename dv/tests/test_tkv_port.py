@@ -17,16 +17,9 @@ from tkv_targets import ALLOC_BOUND, free_bound, idle_drain_bound, level1_word_r
 from tkv_traffic import RandomTraffic, StreamSource, drain_pool, order_weights, top_blocks
 
 ADDR_CTRL = 0x00C
-
-
 ADDR_RSV_BASE = 0x040
-
-
 ADDR_RSV_COUNT = 0x060
-
-
 CTRL_REINIT = 1 << 0
-
 
 # The turn is taken from the registered inputs, the grant and one FREE
 # granted in the cycle in which a wait starts
@@ -459,8 +452,6 @@ async def test_lone_batch_behind_free_insert(dut):
 # Drain time of one free map and the mark buffer of the order table, from
 # the port-hold bound H of the interface
 MAP_DRAIN_CYCLES = 16
-
-
 TABLE_DRAIN_CYCLES = 144
 
 

@@ -37,6 +37,7 @@ from tkv_targets import (
 )
 from tkv_traffic import drain_pool, leaf_word_pool
 
+
 class StarveWatch:
     """Reads the issue unit's count of early reads that probe a map the
     turn owner waits for, and its walker bubble. This is a cover only, and
@@ -833,7 +834,6 @@ LONG_REFILLS = (
     LongRefill("three merges over level-1 words, the batch with them", merging=3, level1=True, together=True),
 )
 
-
 # The queue holds every free block, so the pushed blocks are the only ones
 # in the bitmap. With fewer pushes than merges the batch splits a merged block.
 SPILLED_REFILLS = (
@@ -845,7 +845,6 @@ SPILLED_REFILLS = (
     LongRefill("two pushes and two merges over leaf words, the batch with them", pushes=2, merging=2, together=True),
     LongRefill("two pushes and two merges over level-1 words", pushes=2, merging=2, level1=True),
 )
-
 
 SPILLED_MISS = (
     "a batch of 16 accepted behind a FREE that pushes a block out of a queue that held every free block and a FREE "

@@ -66,6 +66,7 @@ from tkv_reg_model import (
 )
 from tkv_traffic import RandomTraffic, drain_pool, order_weights
 
+
 @tkv_test()
 async def test_registers(dut):
     env = await Env.create(dut, seed=11, budget=20_000, name="registers")
@@ -99,10 +100,8 @@ async def test_registers(dut):
 # the state of the cycle before its access phase.
 AVAIL_SETTLE = 9
 
-
 # TKV_REG_SEED moves every seed of this file, to rerun the tests on other traffic
 SEED_OFFSET = int(os.environ.get("TKV_REG_SEED", "0"))
-
 
 # Known issues of the RTL. These tests fail on it for the reason given, so a
 # full run skips them, and a COCOTB_TEST_FILTER that names them still runs
@@ -1705,11 +1704,7 @@ async def test_reg_rsv_write_during_reinit_build(dut):
 # fourth request in the write cycle. An ALLOC in an idle engine is answered
 # after five cycles, so at least two accepted requests are still unanswered.
 VOLLEY_WRITE_DELAY = 6
-
-
 VOLLEY_DEPTH = 4
-
-
 VOLLEY_KINDS = (Op.ALLOC, Op.BATCH, Op.FREE)
 
 

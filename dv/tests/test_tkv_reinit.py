@@ -37,6 +37,7 @@ from tkv_helpers import (
 from tkv_model import BuddyModel, Op, Status
 from tkv_traffic import RandomTraffic, drain_pool
 
+
 def edge_pages(env: Env) -> list[int]:
     """Pages just inside and just outside every range, within the pool."""
     pages = set()
@@ -103,14 +104,8 @@ async def test_reserved_pool(dut):
 
 
 ADDR_CTRL = 0x00C
-
-
 ADDR_RSV_BASE = 0x040
-
-
 ADDR_RSV_COUNT = 0x060
-
-
 CTRL_REINIT = 1 << 0
 
 

@@ -44,11 +44,7 @@ from tkv_traffic import LeafWordBatches, RandomTraffic, drain_pool, leaf_word_po
 
 # Traffic searched for a request with a given age inside
 AGE_SEARCH_PAGES = 1 << 13
-
-
 AGE_SEARCH_ROUNDS = 40
-
-
 AGE_TRIES = 6
 
 
@@ -285,17 +281,11 @@ async def test_reset_at_long_ages(dut):
 
 
 ADDR_IRQ_STATUS = 0x010
-
-
 ADDR_ERR_LEVEL = 0x020
-
-
 ADDR_ERR_POP = 0x030
 
 
 IRQ_ERROR = 1 << 0
-
-
 IRQ_INIT_DONE = 1 << 3
 
 

@@ -8,6 +8,7 @@ from tkv_model import Op, Status
 from tkv_targets import ALLOC_BOUND, CYCLES_PER_REQUEST_BOUND, free_bound
 from tkv_traffic import RandomTraffic, drain_pool, top_blocks
 
+
 @tkv_test()
 async def test_random_mixed(dut):
     env = await Env.create(dut, seed=41, budget=40 * 1000 + 60 * 1500, name="random mixed")

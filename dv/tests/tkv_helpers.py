@@ -12,6 +12,7 @@ from tkv_env import BATCH_MAX, Env, Request, TestbenchError, Ticket
 from tkv_model import BuddyModel, Op, Status
 from tkv_traffic import RandomTraffic, drain_pool, top_blocks
 
+
 def lane(env: Env, index: int) -> int:
     return index % env.streams
 
@@ -233,11 +234,9 @@ RESET_LENGTHS = (1, 2, 3)
 
 QUEUE_DEPTH = 16
 
-
 # Writes land in the middle of the low phase, after the environment has
 # driven and checked the cycle and before the rising edge that closes it
 MID_CYCLE_PS = 250
-
 
 KINDS = ("alloc", "free", "batch", "reserved")
 
