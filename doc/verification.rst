@@ -33,7 +33,10 @@ allocations. They check the hold of the allocation turn against ``H`` of
 to response of a request that holds the turn from its first valid cycle
 against ``H`` plus 20. ``test_batch_scattered`` builds one free page in every
 leaf word, and on the default build one free block in each of 32 level-1
-words.
+words. ``test_free_behind_spilled_refill`` reports the time of its batch from
+the first valid cycle as a figure of its own (``batch valid to response``,
+against ``H`` plus 20) next to the batch latency from acceptance, so the
+part of the wait that the port hold takes over can be read off.
 
 The top-level tests are grouped into modules by what they exercise.
 
