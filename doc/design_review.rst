@@ -34,7 +34,8 @@ Rows W1 to W4 came from the top-level tests and from the checks that moved
 to the ports, after the fifth review's fixes were built. Rows W5 to W9 came
 from a review of the RTL written for rows W1 and W2 and of the top's copy
 loops, read against the interface and this document, with runs of the
-merging case on two sweep builds.
+merging case on two sweep builds. Row W11 came from reading the initializer
+and the register block against the interface's text on reinitialization.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -670,3 +671,22 @@ Findings of the tests
        build.
      - ``test_free_behind_spilled_refill`` on the small, chain and mid
        builds, as a listed miss
+   * - W11
+     - Software moves reserved range 0 while a REINIT build runs. It writes
+       CTRL.REINIT, then RSV_BASE_0 and RSV_COUNT_0. The initializer took
+       the ranges in every cycle outside its walk, so the build used the
+       values of a cycle just before the walk began, after the idle wait
+       ``W`` and the clear, which cannot be seen at the ports. A walk that
+       began between the two writes built the pool around the new base with
+       the old count, which matches neither range set, and which set a
+       build used could not be told from the ports.
+     - Medium
+     - The initializer samples the ranges once a build, in the first cycle
+       after reset and in the cycle of the REINIT write, and holds them to
+       the end of the build. A write while STATUS.INIT_BUSY reads 1 changes
+       the register and its readback at once and takes effect at the next
+       REINIT, as the interface now states. The initializer's check that no
+       emitted block touches a range reads the held ranges.
+     - ``test_reg_rsv_write_during_reset_build`` and
+       ``test_reg_rsv_write_during_reinit_build`` on the small and mid
+       builds, and ``test_ranges_held_per_run`` in ``dv/unit/init``

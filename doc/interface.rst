@@ -522,3 +522,13 @@ Responses that are valid and not yet taken stay valid. The error log,
 ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
 their values. A reset sets the reserved-range registers back to the
 RSV_BASE and RSV_COUNT parameters.
+
+A build keeps the reserved ranges of its start. The build after a reset uses
+the RSV_BASE and RSV_COUNT parameters, and a build started by a CTRL.REINIT
+write uses the values that RSV_BASE_i and RSV_COUNT_i hold in the access cycle
+of that write, which include every earlier write. A write of RSV_BASE_i or
+RSV_COUNT_i while STATUS.INIT_BUSY reads 1 is accepted as at any other time.
+It returns ``o_pslverr`` low and changes the register, and what it reads back,
+at the end of its access cycle, but it does not change the pool that is being
+built or the ``B`` and ``J`` that time the build. It takes effect at the next
+CTRL.REINIT, unless a reset sets the register back to its parameter first.

@@ -6,6 +6,8 @@
 // every reserved range, the second either skips to the end of a covering range
 // or emits the largest aligned block that touches no range. A re-run on i_start
 // drops o_done at once and waits for the engine to go idle before it clears.
+// Every run works on the ranges of its start, which are the reset values after
+// a reset and the register values at the REINIT write otherwise.
 module tkv_init
   import tkv_pkg::*;
 #(
@@ -77,6 +79,7 @@ module tkv_init
   pos_t        [  NUM_RSV-1:0]                     rsv_lo_r;
   pos_t        [  NUM_RSV-1:0]                     rsv_hi_r;
   logic                                            rsv_load;
+  logic                                            rsv_fresh_r;
 
   // Compare stage of the walk
   logic        [  NUM_RSV-1:0]                     covered_r;
@@ -98,12 +101,20 @@ module tkv_init
 
   // Range set-up
   //
-  // Ranges are clipped to the pool. A range that is empty or lies wholly beyond
-  // the pool becomes [NUM_PAGES, NUM_PAGES), so the walk never sees it.
-  assign rsv_load = (state_r != INIT_WALK);
+  // The ranges are sampled once a run, in the first cycle after reset and at
+  // i_start, and held until the next run. A register write during a run
+  // therefore never reaches the walk, which would otherwise see one range
+  // change half way or a base without its new count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_fresh_r <= 1'b1;
+    end else begin
+      rsv_fresh_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (rsv_load) begin
+    if (rsv_fresh_r || i_start) begin
       for (int i = 0; i < NUM_RSV; i++) begin
         rsv_live_r[i] <= (i_rsv_count[i] != '0) && (i_rsv_base[i] < TKV_REQ_PAGE_W'(NUM_PAGES));
         rsv_base_r[i] <= i_rsv_base[i];
@@ -111,6 +122,10 @@ module tkv_init
       end
     end
   end
+
+  // Ranges are clipped to the pool. A range that is empty or lies wholly beyond
+  // the pool becomes [NUM_PAGES, NUM_PAGES), so the walk never sees it.
+  assign rsv_load = (state_r != INIT_WALK);
 
   always_ff @(posedge i_clk) begin
     if (rsv_load) begin
@@ -278,6 +293,7 @@ module tkv_init
     end
   end
 
+
   always_ff @(posedge i_clk) begin
     blk_order_r <= blk_order_nxt;
     blk_block_r <= blk_block_nxt;
@@ -307,8 +323,8 @@ module tkv_init
   always_comb begin
     check_rsv_hit = 1'b0;
     for (int i = 0; i < NUM_RSV; i++) begin
-      if ((i_rsv_count[i] != '0) && (CHECK_W'(i_rsv_base[i]) < check_end) &&
-          (check_first < CHECK_W'(i_rsv_base[i]) + CHECK_W'(i_rsv_count[i])))
+      if (rsv_live_r[i] && (CHECK_W'(rsv_base_r[i]) < check_end) &&
+          (check_first < CHECK_W'(rsv_end_r[i])))
         check_rsv_hit = 1'b1;
     end
   end

@@ -139,21 +139,9 @@ ANY = "*"
 # below the bound
 LONE_STREAM = "one stream is accepted at most every other cycle by the registered port hold"
 
-# The initializer reads the range registers while it walks, so a range
-# write during a build changes that build
-BUILD_RANGES = (
-    "a write of RSV_BASE_i or RSV_COUNT_i while STATUS.INIT_BUSY reads 1 changes the build in progress, whose pool and "
-    "time follow the written ranges instead of those of its start"
-)
-BUILD_RANGES_SYMPTOM = "of the ranges at its start"
-
 KNOWN_MISSES: list[KnownMiss] = [
     KnownMiss("test_random_mixed", "small", "cycles per request", LONE_STREAM),
     KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM),
-    KnownMiss("test_reg_rsv_write_during_reset_build", "small", "responses", BUILD_RANGES, BUILD_RANGES_SYMPTOM),
-    KnownMiss("test_reg_rsv_write_during_reset_build", "mid", "responses", BUILD_RANGES, BUILD_RANGES_SYMPTOM),
-    KnownMiss("test_reg_rsv_write_during_reinit_build", "small", "responses", BUILD_RANGES, BUILD_RANGES_SYMPTOM),
-    KnownMiss("test_reg_rsv_write_during_reinit_build", "mid", "responses", BUILD_RANGES, BUILD_RANGES_SYMPTOM),
 ]
 
 # The one-stream corners of make -C dv sweep miss for the same reason, with

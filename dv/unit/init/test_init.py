@@ -136,6 +136,24 @@ class InitBench:
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
 
+    def drive_ranges(self, ranges: list[tuple[int, int]]) -> None:
+        padded = list(ranges) + [(0, 0)] * (NUM_RSV - len(ranges))
+        self.dut.i_rsv_base.value = pack([base for base, _ in padded])
+        self.dut.i_rsv_count.value = pack([count for _, count in padded])
+
+    async def change_ranges(self, schedule: list[tuple[int, list[tuple[int, int]]]]) -> list[int]:
+        """Drive each range set in the falling edge of its cycle, counted from
+        now, and return o_done as it was in each of those cycles."""
+        done_seen = []
+        cycle = 0
+        for at, ranges in schedule:
+            while cycle < at:
+                await FallingEdge(self.dut.i_clk)
+                cycle += 1
+            self.drive_ranges(ranges)
+            done_seen.append(int(self.dut.o_done.value))
+        return done_seen
+
     async def sample(self) -> dict[str, int]:
         await ReadOnly()
         blk = int(self.dut.o_blk.value)
@@ -318,6 +336,37 @@ async def test_rerun_mid_walk(dut):
 
 
 @cocotb.test()
+async def test_ranges_held_per_run(dut):
+    """Range inputs that change during a run, in its clear and in its walk, do
+    not reach it. The run after reset builds the pool of the ranges at reset, and
+    a re-run that of the ranges in its i_start cycle."""
+    bench = InitBench(dut, seed=19)
+    await bench.start()
+    first = [(9, 3), (300, 77)]
+    second = [(0, 1), (2000, 50), (bench.num_pages - 5, 100)]
+    third = [(100, 1000)]
+    want_first = expected_pool(bench, first)
+    want_second = expected_pool(bench, second)
+    assert want_first != want_second and want_second != expected_pool(bench, third)
+
+    await bench.reset(first)
+    changes = cocotb.start_soon(bench.change_ranges([(2, third), (50, second)]))
+    compare("run after reset", await bench.build_pool(len(want_first)), want_first)
+    done_seen = await changes
+    assert done_seen == [0, 0], f"o_done was {done_seen} at the range changes, which must fall inside the run"
+
+    for _ in range(5):
+        await FallingEdge(dut.i_clk)
+    dut.i_start.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_start.value = 0
+    changes = cocotb.start_soon(bench.change_ranges([(0, third), (3, first), (60, third)]))
+    compare("re-run", await bench.build_pool(len(want_second)), want_second)
+    done_seen = await changes
+    assert done_seen == [0, 0, 0], f"o_done was {done_seen} at the range changes, which must fall inside the run"
+
+
+@cocotb.test()
 async def test_settle_counts(dut):
     """With i_idle high throughout, the drain still waits out its seven
     cycles after the last block, and a re-run clears two cycles after the
@@ -374,7 +423,7 @@ async def test_settle_counts(dut):
 
 # Runner
 
-COCOTB_TESTS = 6
+COCOTB_TESTS = 7
 
 BUILDS = [
     pytest.param(1 << 12, 4, id="p4096_o4"),

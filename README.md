@@ -414,12 +414,6 @@ Each item gives what is missing or missed and why.
 - The idle wait `W` of a REINIT is not visible at the ports. The testbench
   bounds it from the responses, exactly on an idle engine and with about 200
   cycles of drain allowance under traffic.
-- A write of RSV_BASE_i or RSV_COUNT_i while STATUS.INIT_BUSY reads 1
-  changes the build in progress, whose pool and time follow the written
-  ranges, although a build must keep the ranges of its start (Reinitialization
-  in doc/interface.rst). `test_reg_rsv_write_during_reset_build` and
-  `test_reg_rsv_write_during_reinit_build` fail for this on the small and mid
-  builds and are listed misses.
 - `H` is loose (holds of 12 to 43 cycles against bounds of 209 to 640), and
   the one-block-per-level-1-word layout is checked at 2^14 and 2^20 pages
   only, because smaller pools have too few level-1 words.
