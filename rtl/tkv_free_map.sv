@@ -119,6 +119,7 @@ module tkv_free_map
   endfunction
 
   // Control state
+  logic                  clear_r;
   logic                  clearing_r;
   logic                  clearing_nxt;
   logic                  busy_r;
@@ -137,23 +138,13 @@ module tkv_free_map
   word_t                 stage_bits_nxt;
 
   logic                  direct_valid_r;
-  logic                  direct_valid_nxt;
   upd_e                  direct_kind_r;
   block_t                direct_block_r;
   word_t                 direct_data_r;
   word_t                 direct_data_nxt;
 
   logic                  probe_valid_r;
-  waddr_t                probe_word_r;
-  wbit_t                 probe_bit_r;
-  logic                  probe_hit_r;
-  logic                  probe_take_r;
-  logic                  probe_removed_r;
-  logic                  probe_upd_r;
-  logic                  probe_upd_free_r;
   logic                  cache_valid_r;
-  waddr_t                cache_word_r;
-  word_t                 cache_data_r;
 
   // Leaf RAM
   logic                  leaf_busy;
@@ -201,8 +192,11 @@ module tkv_free_map
   logic                  pending_high_soon;
   logic    [        1:0] soon_adds;
 
+  // The clear port goes straight into clear_r, and the map acts on the clear
+  // one cycle later, so the port's input delay stays off every path through
+  // quiet. tkv_top drives the port one cycle early to make up for it.
   logic                  quiet;
-  assign quiet = !i_clear && !clearing_r;
+  assign quiet = !clear_r && !clearing_r;
 
   // Incoming blocks at the width of the order
   // Their upper bits are zero, and we drop them here so that every register
@@ -285,13 +279,13 @@ module tkv_free_map
   logic   map_valid;
   upd_e   map_kind;
   block_t map_block;
-  logic   map_cached;
+  logic   upd_cached;
+  logic   evict_cached;
 
   always_comb begin
-    map_valid  = (ins_map || rem_map || ev_map) && quiet;
-    map_kind   = rem_map ? UPD_REMOVE : UPD_INSERT;
-    map_block  = ev_map ? evict_block : op_block;
-    map_cached = cache_valid_r && (word_of(map_block) == cache_word_r);
+    map_valid = (ins_map || rem_map || ev_map) && quiet;
+    map_kind  = rem_map ? UPD_REMOVE : UPD_INSERT;
+    map_block = ev_map ? evict_block : op_block;
   end
 
   // Early reads
@@ -384,7 +378,7 @@ module tkv_free_map
   ) u_leaf (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_clear  (i_clear),
+      .i_clear  (clear_r),
       .o_busy   (leaf_busy),
       .o_empty  (leaf_empty),
       .i_rd_en  (leaf_rd_en),
@@ -402,7 +396,7 @@ module tkv_free_map
   ) u_levels (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (i_clear),
+      .i_clear         (clear_r),
       .o_busy          (levels_busy),
       .o_pending       (levels_pending),
       .o_set_pending   (levels_set_pending),
@@ -432,10 +426,13 @@ module tkv_free_map
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_quiet         (quiet),
-      .i_op_valid      (map_valid),
-      .i_op_kind       (map_kind),
-      .i_op_block      (narrow_t'(map_block)),
-      .i_op_cached     (map_cached),
+      .i_op_insert     (ins_map && quiet),
+      .i_op_remove     (rem_map && quiet),
+      .i_op_evict      (ev_map && quiet),
+      .i_upd_block     (narrow_t'(op_block)),
+      .i_upd_cached    (upd_cached),
+      .i_evict_block   (narrow_t'(evict_block)),
+      .i_evict_cached  (evict_cached),
       .o_direct        (pending_direct),
       .i_propose_ok    (propose_ok && !take_start),
       .o_propose       (rmw_propose),
@@ -453,11 +450,6 @@ module tkv_free_map
       .i_soon_adds     (soon_adds),
       .o_high_soon     (pending_high_soon)
   );
-
-  always_comb begin
-    direct_valid_nxt = pending_direct;
-    direct_data_nxt  = (leaf_wr_en && (leaf_wr_addr == cache_word_r)) ? leaf_wr_data : cache_data_r;
-  end
 
   // Refill walker
   // A take is proposed in p and confirmed in its nominal cycle T = p+2 under
@@ -640,7 +632,7 @@ module tkv_free_map
   ) u_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_clear      (i_clear),
+      .i_clear      (clear_r),
       .i_pop_n      (i_upd.valid ? '0 : i_pop_n),
       .i_ins_valid  (ins_queue && quiet),
       .i_rem_valid  (rem_queue && quiet),
@@ -665,52 +657,52 @@ module tkv_free_map
   always_comb begin
     rest_step = 3'(ins_stage || ins_map || ev_stage || ev_map) - 3'(rem_stage || rem_map)
         - 3'(q_app_valid);
-    rest_nxt = i_clear ? '0 : rest_r + {{(TKV_FREE_W - 3) {rest_step[2]}}, rest_step};
+    rest_nxt = clear_r ? '0 : rest_r + {{(TKV_FREE_W - 3) {rest_step[2]}}, rest_step};
   end
 
   // Probe answer
-  // The answer includes the update of the probe's own cycle. Any other change
-  // in that cycle only moves a block between the places checked here, so the
-  // registers at the probe and the word read in the same cycle cover it.
-  logic probe_queue;
-  logic probe_refill;
-  logic probe_stage;
-  logic probe_take;
-  logic probe_insert;
-  logic probe_remove;
-
-  always_comb begin
-    probe_queue = 1'b0;
-    for (int i = 0; i < QDEPTH; i++) begin
-      if ((qcount_t'(i) < queue_count) && (queue_block[i] == probe_block)) begin
-        probe_queue = 1'b1;
-      end
-    end
-    probe_refill = refill_valid_r && (block_t'(refill_block_r) == probe_block);
-    probe_stage = (stage_r != S_EMPTY) && (stage_word_r == word_of(probe_block)) &&
-        stage_bits_r[bit_of(probe_block)];
-    probe_take = load_commit && (take_word_r == word_of(probe_block)) &&
-        leaf_rd_data[bit_of(probe_block)];
-    probe_insert = pending_probe_insert;
-    probe_remove = pending_probe_remove;
-    if (direct_valid_r && (direct_block_r == probe_block)) begin
-      probe_insert = probe_insert || (direct_kind_r == UPD_INSERT);
-      probe_remove = probe_remove || (direct_kind_r == UPD_REMOVE);
-    end
-  end
-
-  always_comb begin
-    if (probe_upd_r) begin
-      o_probe_free = probe_upd_free_r;
-    end else begin
-      o_probe_free = probe_hit_r
-          || ((leaf_rd_data[probe_bit_r] || probe_take_r) && !probe_removed_r);
-    end
-  end
+  tkv_free_probe #(
+      .BLOCK_W(BLOCK_W),
+      .LEAF_AW(LEAF_AW)
+  ) u_probe (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_quiet         (quiet),
+      .i_probe_valid   (i_probe_valid),
+      .i_probe_block   (probe_block),
+      .i_queue_block   (queue_block),
+      .i_queue_count   (queue_count),
+      .i_refill_valid  (refill_valid_r),
+      .i_refill_block  (refill_block_r),
+      .i_stage_live    (stage_r != S_EMPTY),
+      .i_stage_word    (stage_word_r),
+      .i_stage_bits    (stage_bits_r),
+      .i_load_commit   (load_commit),
+      .i_take_word     (take_word_r),
+      .i_leaf_rd_data  (leaf_rd_data),
+      .i_pending_insert(pending_probe_insert),
+      .i_pending_remove(pending_probe_remove),
+      .i_direct_valid  (direct_valid_r),
+      .i_direct_kind   (direct_kind_r),
+      .i_direct_block  (direct_block_r),
+      .i_upd_valid     (i_upd.valid),
+      .i_upd_kind      (i_upd.kind),
+      .i_upd_block     (op_block),
+      .i_leaf_wr_en    (leaf_wr_en),
+      .i_leaf_wr_addr  (leaf_wr_addr),
+      .i_leaf_wr_data  (leaf_wr_data),
+      .o_probe_free    (o_probe_free),
+      .o_probe_valid   (probe_valid_r),
+      .o_cache_valid   (cache_valid_r),
+      .i_evict_block   (evict_block),
+      .o_upd_cached    (upd_cached),
+      .o_evict_cached  (evict_cached),
+      .o_direct_data   (direct_data_nxt)
+  );
 
   // Busy and idle
   always_comb begin
-    clearing_nxt = i_clear || (clearing_r && (leaf_busy || levels_busy));
+    clearing_nxt = clear_r || (clearing_r && (leaf_busy || levels_busy));
     busy_nxt = clearing_nxt || pending_high;
   end
 
@@ -747,6 +739,7 @@ module tkv_free_map
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      clear_r <= 1'b0;
       clearing_r <= 1'b0;
       busy_r <= 1'b0;
       busy_soon_r <= 1'b1;
@@ -756,9 +749,8 @@ module tkv_free_map
       stage_r <= S_EMPTY;
       direct_valid_r <= 1'b0;
       refill_valid_r <= 1'b0;
-      probe_valid_r <= 1'b0;
-      cache_valid_r <= 1'b0;
     end else begin
+      clear_r <= i_clear;
       clearing_r <= clearing_nxt;
       busy_r <= busy_nxt;
       busy_soon_r <= busy_soon_nxt;
@@ -766,10 +758,8 @@ module tkv_free_map
       rest_r <= rest_nxt;
       loading_r <= take_confirm;
       stage_r <= stage_nxt;
-      direct_valid_r <= direct_valid_nxt && quiet;
+      direct_valid_r <= pending_direct && quiet;
       refill_valid_r <= drain;
-      probe_valid_r <= i_probe_valid && quiet;
-      cache_valid_r <= probe_valid_r && quiet;
     end
   end
 
@@ -781,15 +771,6 @@ module tkv_free_map
     direct_block_r <= map_block;
     direct_data_r <= direct_data_nxt;
     refill_block_r <= drain_block;
-    probe_word_r <= word_of(probe_block);
-    probe_bit_r <= bit_of(probe_block);
-    probe_hit_r <= probe_queue || probe_refill || probe_stage || probe_insert;
-    probe_take_r <= probe_take;
-    probe_removed_r <= probe_remove;
-    probe_upd_r <= i_upd.valid && (op_block == probe_block);
-    probe_upd_free_r <= (i_upd.kind == UPD_INSERT);
-    cache_word_r <= probe_word_r;
-    cache_data_r <= (leaf_wr_en && (leaf_wr_addr == probe_word_r)) ? leaf_wr_data : leaf_rd_data;
   end
 
 `ifndef SYNTHESIS
@@ -831,13 +812,13 @@ module tkv_free_map
 
   a_no_op_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear || clearing_r) |-> !(i_upd.valid || i_probe_valid || i_tail_valid
+      (i_clear || clear_r || clearing_r) |-> !(i_upd.valid || i_probe_valid || i_tail_valid
           || (i_pop_n != '0)))
   else $error("micro-op during a clear");
 
   a_no_ahead_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear || clearing_r) |-> !i_ahead.valid)
+      (i_clear || clear_r || clearing_r) |-> !i_ahead.valid)
   else $error("early read during a clear");
 
   // Every probe follows the early read of its free two cycles before
@@ -876,7 +857,7 @@ module tkv_free_map
   logic [1:0] settled_r;
   logic       rules_kept;
 
-  assign rules_kept = !i_clear && (TOP_ORDER || !i_upd.valid || probe_hist_r[1]);
+  assign rules_kept = !clear_r && (TOP_ORDER || !i_upd.valid || probe_hist_r[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -942,7 +923,8 @@ module tkv_free_map
   logic place_hit_r;
 
   always_ff @(posedge i_clk) begin
-    place_hit_r <= probe_queue || probe_refill || (probe_stage && !write_back) || probe_take;
+    place_hit_r <= u_probe.probe_queue || u_probe.probe_refill
+        || (u_probe.probe_stage && !write_back) || u_probe.probe_take;
   end
 
   logic shadow_valid_r;
@@ -959,7 +941,7 @@ module tkv_free_map
         expect_free_r <= (i_upd.valid && (i_upd.block == i_probe_block)) ? upd_insert
             : shadow_r[index_of(i_probe_block)];
       end
-      if (i_clear) begin
+      if (clear_r) begin
         shadow_valid_r <= 1'b1;
         shadow_count_r <= '0;
         for (int b = 0; b < NUM_BLOCKS; b++) begin
@@ -1068,8 +1050,8 @@ module tkv_free_map
 
   a_probe_one_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (probe_valid_r && !probe_upd_r) |-> !(leaf_rd_data[probe_bit_r] && place_hit_r
-          && !probe_removed_r))
+      (probe_valid_r && !u_probe.probe_upd_r) |-> !(leaf_rd_data[u_probe.probe_bit_r]
+          && place_hit_r && !u_probe.probe_removed_r))
   else $error("probed block both in the bitmap and queued, staged or pending");
 
   // The bitmap is seen only through probe reads, so we check it there
@@ -1085,7 +1067,8 @@ module tkv_free_map
 
   a_probe_bitmap_above :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (probe_valid_r && !probe_upd_r && leaf_rd_data[probe_bit_r] && !probe_removed_r
+      (probe_valid_r && !u_probe.probe_upd_r && leaf_rd_data[u_probe.probe_bit_r]
+          && !u_probe.probe_removed_r
           && probe_last_valid_r) |-> (probe_last_r < probe_block_r))
   else $error("bitmap block %0d at or below the last queue entry", probe_block_r);
 

@@ -22,10 +22,13 @@ module tkv_free_pending
     input logic i_clk,
     input logic i_rst_n,
     input logic i_quiet,
-    input logic i_op_valid,
-    input upd_e i_op_kind,
-    input logic [BLOCK_W-1:0] i_op_block,
-    input logic i_op_cached,
+    input logic i_op_insert,
+    input logic i_op_remove,
+    input logic i_op_evict,
+    input logic [BLOCK_W-1:0] i_upd_block,
+    input logic i_upd_cached,
+    input logic [BLOCK_W-1:0] i_evict_block,
+    input logic i_evict_cached,
     output logic o_direct,
     input logic i_propose_ok,
     output logic o_propose,
@@ -63,20 +66,41 @@ module tkv_free_pending
   pblock_t             exec_block_r;
   pblock_t             exec_block_nxt;
 
-  // Cancel, direct or enqueue
-  logic    [DEPTH-1:0] cancel_hit;
-  logic    [DEPTH-1:0] free_slot;
-  logic                cancel;
-  logic                enqueue;
+  // Operation of this cycle
+  logic                op_valid;
+  upd_e                op_kind;
+  pblock_t             op_block;
+
+  always_comb begin
+    op_valid = i_op_insert || i_op_remove || i_op_evict;
+    op_kind  = i_op_remove ? UPD_REMOVE : UPD_INSERT;
+    op_block = i_op_evict ? i_evict_block : i_upd_block;
+  end
+
+  // Cancels of each candidate
+  // An insert or an eviction cancels a pending remove of its block, and a
+  // remove a pending insert.
+  logic [DEPTH-1:0] cancel_ins;
+  logic [DEPTH-1:0] cancel_rem;
+  logic [DEPTH-1:0] cancel_ev;
+  logic [DEPTH-1:0] cancel_hit;
+  logic [DEPTH-1:0] free_slot;
+  logic             cancel;
+  logic             enqueue;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      cancel_hit[i] = i_op_valid && valid_r[i] && (block_r[i] == i_op_block)
-          && (kind_r[i] != i_op_kind);
+      cancel_ins[i] = valid_r[i] && (block_r[i] == i_upd_block) && (kind_r[i] == UPD_REMOVE);
+      cancel_rem[i] = valid_r[i] && (block_r[i] == i_upd_block) && (kind_r[i] == UPD_INSERT);
+      cancel_ev[i] = valid_r[i] && (block_r[i] == i_evict_block) && (kind_r[i] == UPD_REMOVE);
+      cancel_hit[i] = (i_op_insert && cancel_ins[i]) || (i_op_remove && cancel_rem[i])
+          || (i_op_evict && cancel_ev[i]);
     end
     cancel = |cancel_hit;
-    o_direct = i_op_valid && !cancel && i_op_cached;
-    enqueue = i_op_valid && !cancel && !i_op_cached;
+    o_direct = (i_op_insert && !(|cancel_ins) && i_upd_cached)
+        || (i_op_remove && !(|cancel_rem) && i_upd_cached)
+        || (i_op_evict && !(|cancel_ev) && i_evict_cached);
+    enqueue = op_valid && !cancel && !o_direct;
 
     free_slot = '0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
@@ -146,8 +170,8 @@ module tkv_free_pending
       for (int i = 0; i < DEPTH; i++) begin
         if (free_slot[i]) begin
           valid_nxt[i] = 1'b1;
-          kind_nxt[i]  = i_op_kind;
-          block_nxt[i] = i_op_block;
+          kind_nxt[i]  = op_kind;
+          block_nxt[i] = op_block;
         end
       end
     end
@@ -170,27 +194,75 @@ module tkv_free_pending
   end
 
   // Fill level
-  pb_count_t count_nxt;
+  // The map settles late in the cycle whether its update, its eviction or
+  // neither is the operation. So we work out the level after this cycle for
+  // each of them, from the registered entries one up for an enqueue, one down
+  // for a cancel and one down for a start, and the operation selects at the
+  // end. That keeps the placement out of the popcount and the compare.
+  //
+  // The level after the next cycle adds the operations that the caller says
+  // may still arrive, less the entry proposed in the cycle before, which
+  // starts in the next one unless a clear stops it, because its proposal
+  // already saw the port free of probes. A cancel of that entry takes the
+  // start away.
+  localparam int unsigned LEVEL_W = COUNT_W + 2;
+  localparam int unsigned CANDIDATES = 4;
+  localparam int unsigned CAND_NONE = 0;
+  localparam int unsigned CAND_INS = 1;
+  localparam int unsigned CAND_REM = 2;
+  localparam int unsigned CAND_EV = 3;
+
+  typedef logic signed [LEVEL_W-1:0] level_t;
+
+  pb_count_t                  held;
+  logic      [CANDIDATES-1:0] cand_cancel;
+  logic      [CANDIDATES-1:0] cand_enqueue;
+  logic      [CANDIDATES-1:0] cand_lose_start;
+  logic      [CANDIDATES-1:0] cand_lose_exec;
+  logic      [CANDIDATES-1:0] cand_high;
+  logic      [CANDIDATES-1:0] cand_high_soon;
+  level_t                     cand_after      [CANDIDATES];
+  level_t                     cand_starting   [CANDIDATES];
+  logic                       exec_due;
+  logic                       flight_any;
 
   always_comb begin
-    count_nxt = '0;
+    held = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      count_nxt = count_nxt + pb_count_t'(valid_nxt[i]);
+      held = held + pb_count_t'(valid_r[i]);
     end
-    o_high  = (count_nxt > pb_count_t'(DEPTH - HEADROOM));
+    exec_due = i_confirm_ok && (|(flight_r[1] & valid_r));
+    flight_any = |flight_r[0];
+
+    cand_cancel = {|cancel_ev, |cancel_rem, |cancel_ins, 1'b0};
+    cand_enqueue[CAND_NONE] = 1'b0;
+    cand_enqueue[CAND_INS] = !(|cancel_ins) && !i_upd_cached;
+    cand_enqueue[CAND_REM] = !(|cancel_rem) && !i_upd_cached;
+    cand_enqueue[CAND_EV] = !(|cancel_ev) && !i_evict_cached;
+    cand_lose_start = {
+      |(cancel_ev & flight_r[0]), |(cancel_rem & flight_r[0]), |(cancel_ins & flight_r[0]), 1'b0
+    };
+    cand_lose_exec = '0;
+    if (EXEC_WITH_OPS) begin
+      cand_lose_exec = {
+        |(cancel_ev & flight_r[1]), |(cancel_rem & flight_r[1]), |(cancel_ins & flight_r[1]), 1'b0
+      };
+    end
+
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_after[c] = level_t'(held) + level_t'(cand_enqueue[c]) - level_t'(cand_cancel[c])
+          - level_t'(exec_due && !cand_lose_exec[c]);
+      cand_starting[c] = level_t'(flight_any && !cand_lose_start[c]);
+      cand_high[c] = (cand_after[c] > level_t'(DEPTH - HEADROOM));
+      cand_high_soon[c] = (cand_after[c] + level_t'(i_soon_adds))
+          > (level_t'(DEPTH - HEADROOM) + cand_starting[c]);
+    end
+
+    o_high = i_op_insert ? cand_high[CAND_INS] : i_op_remove ? cand_high[CAND_REM]
+        : i_op_evict ? cand_high[CAND_EV] : cand_high[CAND_NONE];
+    o_high_soon = i_op_insert ? cand_high_soon[CAND_INS] : i_op_remove ? cand_high_soon[CAND_REM]
+        : i_op_evict ? cand_high_soon[CAND_EV] : cand_high_soon[CAND_NONE];
     o_empty = (valid_r == '0) && !exec_valid_r;
-  end
-
-  // Fill level after the next cycle
-  // The caller counts the operations that may still arrive, and the entry
-  // proposed in the cycle before starts in the next one unless a clear stops
-  // it, because its proposal already saw the port free of probes.
-  logic start_next;
-
-  always_comb begin
-    start_next = |(flight_r[0] & ~cancel_hit);
-    o_high_soon = (count_nxt + pb_count_t'(i_soon_adds))
-        > (pb_count_t'(DEPTH - HEADROOM) + pb_count_t'(start_next));
   end
 
   always_ff @(posedge i_clk) begin
@@ -248,7 +320,7 @@ module tkv_free_pending
   always_comb begin
     twin = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (enqueue && valid_r[i] && (block_r[i] == i_op_block) && !cancel_hit[i]) begin
+      if (enqueue && valid_r[i] && (block_r[i] == op_block) && !cancel_hit[i]) begin
         twin = 1'b1;
       end
     end
@@ -256,7 +328,36 @@ module tkv_free_pending
 
   a_no_twin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !twin)
-  else $error("second pending operation of the same kind on block %0d", i_op_block);
+  else $error("second pending operation of the same kind on block %0d", op_block);
+
+  // The selected flags against the level counted from the next entries
+  pb_count_t count_nxt;
+  logic      start_next;
+
+  always_comb begin
+    count_nxt = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      count_nxt = count_nxt + pb_count_t'(valid_nxt[i]);
+    end
+    start_next = |(flight_r[0] & ~cancel_hit);
+  end
+
+  a_one_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_op_insert, i_op_remove, i_op_evict}
+  ))
+  else $error("two candidate operations in one cycle");
+
+  a_high_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_high == (count_nxt > pb_count_t'(DEPTH - HEADROOM)))
+  else $error("fill flag differs from the counted level %0d", count_nxt);
+
+  a_high_soon_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_high_soon == ((count_nxt + pb_count_t'(i_soon_adds))
+          > (pb_count_t'(DEPTH - HEADROOM) + pb_count_t'(start_next))))
+  else $error("next-cycle fill flag differs from the counted level %0d", count_nxt);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module tkv_init
     input logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] i_rsv_base,
     input logic [NUM_RSV-1:0][TKV_REQ_PAGE_W-1:0] i_rsv_count,
 
+    output logic      o_clear_ahead,
     output logic      o_clear,
     input  logic      i_busy,
     input  logic      i_idle,
@@ -61,6 +62,7 @@ module tkv_init
   init_state_e                                     state_nxt;
   logic        [ SETTLE_W-1:0]                     settle_r;
   logic        [ SETTLE_W-1:0]                     settle_nxt;
+  logic                                            clear_ahead_r;
   logic                                            clear_r;
   logic                                            clear_nxt;
   logic                                            done_r;
@@ -293,6 +295,16 @@ module tkv_init
     end
   end
 
+  // Early clear, high while the state is INIT_CLEAR. It resets high because
+  // the initializer leaves reset in INIT_CLEAR.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_ahead_r <= 1'b1;
+    end else begin
+      clear_ahead_r <= (state_nxt == INIT_CLEAR);
+    end
+  end
+
 
   always_ff @(posedge i_clk) begin
     blk_order_r <= blk_order_nxt;
@@ -302,12 +314,15 @@ module tkv_init
   // Outputs
   //
   // A held block goes out in the first cycle with i_busy low, so nothing is
-  // ever presented to a map that is still clearing.
-  assign o_clear     = clear_r;
-  assign o_done      = done_r;
-  assign o_blk.valid = blk_valid_r && !i_busy;
-  assign o_blk.order = blk_order_r;
-  assign o_blk.block = blk_block_r;
+  // ever presented to a map that is still clearing. The maps register their
+  // clear once more inside, so they take it from o_clear_ahead, which leads
+  // o_clear by one cycle.
+  assign o_clear_ahead = clear_ahead_r;
+  assign o_clear       = clear_r;
+  assign o_done        = done_r;
+  assign o_blk.valid   = blk_valid_r && !i_busy;
+  assign o_blk.order   = blk_order_r;
+  assign o_blk.block   = blk_block_r;
 
 `ifndef SYNTHESIS
   localparam int unsigned CHECK_W = TKV_REQ_PAGE_W + 2;
@@ -357,6 +372,15 @@ module tkv_init
 
   a_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |=> !o_clear);
+
+  a_clear_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_ahead == (state_r == INIT_CLEAR));
+
+  a_clear_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_ahead |=> o_clear);
+
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_clear_ahead |=> !o_clear);
 
   a_done_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_blk.valid && !o_clear);

@@ -8,6 +8,7 @@ tkv_free_queue.sv
 tkv_free_pending.sv
 tkv_free_levels.sv
 tkv_refill_walker.sv
+tkv_free_probe.sv
 tkv_free_map.sv
 tkv_mark_buffer.sv
 tkv_order_table.sv

@@ -109,6 +109,7 @@ module tkv_top
   merge_t                                           merge;
   init_blk_t                                        init_blk;
   logic                                             init_clear;
+  logic                                             init_clear_ahead;
   logic                                             init_done;
   logic                                             init_start;
   logic                                             engine_busy_r;
@@ -226,7 +227,10 @@ module tkv_top
   // Clear copies
   //
   // The order table, the issue unit and every map take the initializer's
-  // clear through a kept copy of their own, like the reset copies.
+  // clear through a kept copy of their own, like the reset copies. A map
+  // registers its clear once more at its port, so its copy is taken from the
+  // initializer's early clear, one cycle ahead, and every unit still clears in
+  // the same cycle.
   localparam int unsigned CLEAR_TABLE = 0;
   localparam int unsigned CLEAR_ISSUE = 1;
   localparam int unsigned CLEAR_MAP = 2;
@@ -242,7 +246,7 @@ module tkv_top
       if (!rst_top_n) begin
         clear_r <= 1'b0;
       end else begin
-        clear_r <= init_clear;
+        clear_r <= (c >= CLEAR_MAP) ? init_clear_ahead : init_clear;
       end
     end
 
@@ -445,16 +449,17 @@ module tkv_top
       .MAX_ORDER(MAX_ORDER),
       .NUM_RSV  (NUM_RSV)
   ) u_init (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_init_n),
-      .i_start    (init_start),
-      .i_rsv_base (rsv_base),
-      .i_rsv_count(rsv_count),
-      .o_clear    (init_clear),
-      .i_busy     (engine_busy_r),
-      .i_idle     (engine_idle_r),
-      .o_blk      (init_blk),
-      .o_done     (init_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_init_n),
+      .i_start      (init_start),
+      .i_rsv_base   (rsv_base),
+      .i_rsv_count  (rsv_count),
+      .o_clear_ahead(init_clear_ahead),
+      .o_clear      (init_clear),
+      .i_busy       (engine_busy_r),
+      .i_idle       (engine_idle_r),
+      .o_blk        (init_blk),
+      .o_done       (init_done)
   );
 
   tkv_regs #(

@@ -13,6 +13,7 @@ SOURCES = RAM_SOURCES + [
     "tkv_free_pending.sv",
     "tkv_free_levels.sv",
     "tkv_refill_walker.sv",
+    "tkv_free_probe.sv",
     "tkv_free_map.sv",
 ]
 

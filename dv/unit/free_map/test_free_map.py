@@ -100,6 +100,9 @@ class MapHarness:
         self.kept_at = {}
         self.probe_at = {}
         self.promises = 0
+        # The map registers its clear port, so a clear driven in one cycle acts
+        # in the next
+        self.clear_due = False
 
     def sig(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -173,6 +176,10 @@ class MapHarness:
         """
         if pop or tail is not None or (probe is not None and not fired) or (upd is not None and not fired):
             assert self.may_issue, "testbench issued an op while the map was busy"
+        clearing = self.clear_due
+        assert not (clear or clearing) or (
+            not pop and tail is None and probe is None and upd is None and ahead is None
+        ), "testbench issued an op in a clear"
         assert probe is None or self.probed, "testbench probed the top order"
         assert pop <= self.count
         assert not (upd is not None and (pop or tail is not None))
@@ -197,7 +204,8 @@ class MapHarness:
 
         op_cycle = self.cycle
         self.probe_at[op_cycle] = probe is not None
-        kept = not clear and (not self.probed or upd is None or self.probe_at.get(op_cycle - 2, False))
+        kept = not clearing and (not self.probed or upd is None or self.probe_at.get(op_cycle - 2, False))
+        self.clear_due = clear
 
         await RisingEdge(self.dut.i_clk)
         self.cycle += 1
@@ -217,7 +225,7 @@ class MapHarness:
             self.model.pop_lowest(pop)
         if tail is not None:
             self.model.add(tail)
-        if clear:
+        if clearing:
             self.model.clear()
 
         await FallingEdge(self.dut.i_clk)
@@ -236,6 +244,7 @@ class MapHarness:
 
     async def clear(self):
         await self.tick(clear=True)
+        await self.tick()
         while self.busy:
             await self.tick()
 
@@ -1026,10 +1035,15 @@ async def test_clear_under_traffic(dut):
         await h.tick(ahead=61)
         for i in range(5):
             await h.tick(probe=60 + i, upd=(UPD_INSERT, 5000 + 7 * i), fired=True, ahead=62 + i)
+        # The clear port is registered, so the map clears in the cycle after it
+        await h.tick(clear=True)
         pending = int(inst.u_pending.valid_r.value) != 0 or int(inst.u_pending.exec_valid_r.value)
         walking = int(inst.u_walker.walk_r.value) != 0 or int(inst.stage_r.value) != 0
         busy_at_clear += int(pending and walking)
-        await restart(h)
+        await h.tick()
+        while h.busy:
+            await h.tick()
+        assert h.count == 0
         for name in ("rest_r", "stage_r", "direct_valid_r", "loading_r"):
             assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
         assert int(inst.u_pending.valid_r.value) == 0 and int(inst.u_pending.exec_valid_r.value) == 0
@@ -1154,28 +1168,37 @@ async def test_unfollowed_reads_leave_proposals(dut):
 async def until_refill_step(harness, step, limit=80):
     """Tick until the coming cycle is the refill register's load cycle (step
     "load": the staging hands a block over) or its append cycle (step
-    "append": the register is appended). Returns False if it never came."""
+    "append": the register is appended). Returns the ticks taken, or None if
+    it never came."""
     inst = getattr(harness.dut, f"u_{harness.prefix}")
-    for _ in range(limit):
+    for waited in range(limit):
         if step == "append" and int(inst.refill_valid_r.value):
-            return True
+            return waited
         if step == "load" and int(inst.drain.value):
-            return True
+            return waited
         await harness.tick()
-    return False
+    return None
 
 
-async def clear_refill(harness):
-    """Clear the map in this cycle and check that the refill state is gone."""
+async def clear_refill(harness, step):
+    """Drive the clear port in this cycle, so that the map clears in the next
+    one, and check that the refill state is gone. Returns whether the map's
+    clear cycle was the load cycle of a take (step "load") or held the refill
+    register (step "append")."""
     h = harness
     inst = getattr(h.dut, f"u_{h.prefix}")
     await h.tick(clear=True)
-    h.model.clear()
+    if step == "load":
+        hit = bool(int(inst.loading_r.value)) and int(inst.stage_r.value) == 0
+    else:
+        hit = bool(int(inst.refill_valid_r.value))
+    await h.tick()
     while h.busy:
         await h.tick()
     for name in ("refill_valid_r", "rest_r", "stage_r", "loading_r"):
         assert int(getattr(inst, name).value) == 0, f"{name} not cleared"
     assert h.count == 0
+    return hit
 
 
 async def refill_trial(harness, layout, pop, action):
@@ -1189,6 +1212,20 @@ async def refill_trial(harness, layout, pop, action):
     await h.settle()
     await h.tick(pop=pop)
     kind, block = action
+    if kind in ("clear_load", "clear_append"):
+        # The clear port is registered, so we find the cycle first and then
+        # run the same trial again with the clear driven one cycle ahead of it
+        step = "load" if kind == "clear_load" else "append"
+        waited = await until_refill_step(h, step)
+        if not waited:
+            return False
+        await restart(h)
+        await h.load(layout)
+        await h.settle()
+        await h.tick(pop=pop)
+        for _ in range(waited - 1):
+            await h.tick()
+        return await clear_refill(h, step)
     if kind == "probe":
         # The early read goes out in the take's nominal cycle, two cycles
         # before the append, so the probe meets the register there
@@ -1201,17 +1238,8 @@ async def refill_trial(harness, layout, pop, action):
         hit = bool(int(inst.refill_valid_r.value)) and int(inst.refill_block_r.value) == block
         await h.tick(probe=block)
         return hit
-    if kind == "clear_load":
-        hit = await until_refill_step(h, "load")
-        if hit:
-            await clear_refill(h)
-        return hit
-    hit = await until_refill_step(h, "append")
-    if not hit:
+    if await until_refill_step(h, "append") is None:
         return False
-    if kind == "clear_append":
-        await clear_refill(h)
-        return True
     hit = h.count == QUEUE_DEPTH - 1 and int(inst.refill_block_r.value) == 69
     upd = (UPD_INSERT, block) if kind == "insert" else (UPD_REMOVE, block)
     await h.tick(upd=upd, fired=True)
