@@ -224,10 +224,6 @@ PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
 # sized by utilization, so it gets a fixed die of 240 um perimeter.
 PNR_ARGS_tkv_coalesce := CORE_UTILIZATION= DIE_AREA="0 0 60 60" CORE_AREA="1.08 1.08 58.92 58.92"
 PNR_ARGS_tkv_split_engine := CORE_UTILIZATION=14
-# The order-0 map's path from i_clear into the busy-soon flag met at CTS by
-# under a picosecond and lost 75 ps to the routed wires, so the repairs
-# before routing aim 100 ps past zero.
-PNR_ARGS_tkv_free_map_0 := SETUP_SLACK_MARGIN=100
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 1
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

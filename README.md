@@ -208,15 +208,16 @@ builds meet 533 MHz before placement. At 2^14 pages the placed and repaired
 design misses it by 2.7 ps (see the known issues).
 
 Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC).
-These ran on the RTL before the rework for placed timing (the front end's
-on e1f45fd) and have not been repeated on this commit's RTL.
+The `tkv_free_map` row is this commit's RTL. The others ran on the RTL
+before the rework for placed timing (the front end's on e1f45fd) and have
+not been repeated on this commit's RTL.
 
 | Unit | Size | Cells | WNS reg to reg | WNS input to reg | WNS reg to output | WNS input to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
 | `tkv_frontend` | 2^20 pages, 8 streams | 36,541 | +341.1 | +463.9 | +474.0 | +659.7 |
 | `tkv_rsp_slots` | 2 slots | 3,403 | +1,561.8 | +1,120.7 | +1,069.5 | no paths |
 | `tkv_issue` | 2^20 pages | 15,303 | +231.7 | +119.0 | +139.5 | +250.5 |
-| `tkv_free_map` | 2^14 pages, order 0 | 13,794 | +612.7 | +255.7 | +634.5 | +673.8 |
+| `tkv_free_map` | 2^14 pages, order 0 | 14,670 | +644.8 | +362.0 | +547.7 | no paths |
 | `tkv_order_table` | 2^14 pages | 30,926 | +728.0 | +406.5 | +618.6 | no paths |
 | `tkv_mark_buffer` | 2^14 pages | 21,727 | +783.4 | +500.9 | +388.1 | +103.5 |
 | `tkv_free_queue` | 14-bit blocks | 4,676 | +1,267.8 | +900.4 | +896.0 | +480.1 |
@@ -277,23 +278,32 @@ zero.
 
 | Unit | RTL | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tkv_init` (`make pnr-tkv_init`) | this commit's | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
-| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | this commit's | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
+| `tkv_init` (`make pnr-tkv_init`) | 00dc5f1 | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
+| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 00dc5f1 | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
 | `tkv_issue` (`make pnr-tkv_issue`) | this commit's | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
 | `tkv_regs` (`make pnr-tkv_regs`) | this commit's | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
 | `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
-| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros), first attempt | this commit's | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
-The order-0 free map misses setup at WC on its path from `i_clear` (a port,
-with a quarter of the period of input delay) through the pending buffer's
-fill level into its busy-soon flag. In `tkv_top` that input is a register
-copy of the initializer's clear. The second attempt adds
-`SETUP_SLACK_MARGIN=100` to the repairs before routing (`PNR_ARGS_tkv_free_map_0`
-in the Makefile, three cores in the router). It was stopped in the detailed
+| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros), first attempt | 00dc5f1 | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
+The rows marked 00dc5f1 were laid out on RTL before the free map registered
+its clear and before the initializer's changes, and have not been repeated.
+On that RTL the order-0 free map misses setup at WC on its path from
+`i_clear` (a port, with a quarter of the period of input delay) through the
+pending buffer's fill level into its busy-soon flag. The second attempt
+added `SETUP_SLACK_MARGIN=100` to the repairs before routing (three cores in
+the router). It was stopped in the detailed
 router after 48 minutes there, to leave the machine to the CI run, with
 2,510 violations after the router's first pass. After global routing it
 missed by 60.1 ps (TNS -93.2 ps), against 72.9 ps at the same stage of the
 first attempt, so the first attempt's -41.2 ps is the best routed figure.
+The map now registers `i_clear` at its port, and its pending buffer selects
+its fill flags after comparing both candidate operations, so before
+placement the port reaches one flop through one cell (+1,365.4 ps) and the
+worst path into the busy-soon flag has +470.5 ps (`make
+synth-unit-tkv_free_map`, against -72.4 ps from `i_clear` on 00dc5f1). The
+margin was dropped from the Makefile, because the unit's worst slack before
+placement is now +362.0 ps where the old path lost 75 ps to the routed
+wires. This has not been confirmed by a layout.
 The front end has no finished
 layout. Its second attempt (three cores) was stopped in the detailed router to
 free memory after about an hour there, with 9,334 violations left in the
@@ -353,14 +363,16 @@ Each item gives what is missing or missed and why.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
   the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
   two attempts. The paths end at a free map's busy-soon flag and the front
-  end's idle register. The full size has not been placed on the reworked RTL
+  end's idle register. The busy-soon path is cut in this commit's RTL, which
+  has not been placed. The full size has not been placed on the reworked RTL
   (`make synth-placed-default` not run).
 - Place and route is not complete after two attempts at each open unit. The
   front end and the order table were stopped in the detailed router both
   times, and their global routes met timing (+1.4 and +11.9 ps setup at WC).
-  The order-0 free map misses setup at WC, at best by 41.2 ps, on its
-  path from `i_clear` into the busy-soon flag. The figures are in the layout
-  table above.
+  The order-0 free map missed setup at WC, at best by 41.2 ps, on its
+  path from `i_clear` into the busy-soon flag. This commit's RTL cuts that
+  path, and the unit has not been laid out again. The figures are in the
+  layout table above.
 - A BATCH of 16 accepted behind a FREE that pushes the last block of a full,
   stocked queue to the bitmap and a FREE that merges with a queued block of
   that order waits inside for the walker, because neither the stocked flag
@@ -430,9 +442,9 @@ Each item gives what is missing or missed and why.
   word. Both cost cycles only.
 - The mark buffer cut saved no area (21,727 cells against 21,375,
   `make synth-unit-tkv_mark_buffer`).
-- `tkv_frontend` and `tkv_free_map` have 612 lines of logic each, counted
-  without comments and assertions, past the 600 at which a module is to be
-  split. Their stages share the slot and hold registers.
+- `tkv_frontend` has 612 lines of logic, counted without comments and
+  assertions, past the 600 at which a module is to be split. Its stages
+  share the slot and hold registers.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
