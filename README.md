@@ -299,8 +299,10 @@ first attempt, so the first attempt's -41.2 ps is the best routed figure.
 The map now registers `i_clear` at its port, and its pending buffer selects
 its fill flags after comparing both candidate operations, so before
 placement the port reaches one flop through one cell (+1,365.4 ps) and the
-worst path into the busy-soon flag has +470.5 ps (`make
-synth-unit-tkv_free_map`, against -72.4 ps from `i_clear` on 00dc5f1). The
+worst path into the busy-soon flag has +470.5 ps, against -72.4 ps from
+`i_clear` on 00dc5f1. These two come from OpenSTA's `report_checks` from
+`i_clear` and into the flag on the netlist of `make synth-unit-tkv_free_map`
+and its SDC, and the target's own report gives the unit row above. The
 margin was dropped from the Makefile, because the unit's worst slack before
 placement is now +362.0 ps where the old path lost 75 ps to the routed
 wires. This has not been confirmed by a layout.
