@@ -224,6 +224,11 @@ PNR_PARAMS_tkv_regs := $(PNR_PAGES) NUM_STREAMS 8
 # sized by utilization, so it gets a fixed die of 240 um perimeter.
 PNR_ARGS_tkv_coalesce := CORE_UTILIZATION= DIE_AREA="0 0 60 60" CORE_AREA="1.08 1.08 58.92 58.92"
 PNR_ARGS_tkv_split_engine := CORE_UTILIZATION=14
+# The order table and the front end filled their cores at 40% so densely that
+# the detailed router still had thousands of violations after its first
+# pass, so they get a larger core and a lower placement density.
+PNR_ARGS_tkv_order_table := CORE_UTILIZATION=25 PLACE_DENSITY_LB_ADDON=0.10
+PNR_ARGS_tkv_frontend := CORE_UTILIZATION=25 PLACE_DENSITY_LB_ADDON=0.10
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 1
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
