@@ -1,13 +1,12 @@
 // Stream front end
 //
-// Every stream's payload is decoded into a register in the cycle it is
-// presented, and the grant of the next cycle reads only those decodes and the
-// registered room, claims and busy flags, so no path runs from a request valid
-// through the claim arithmetic into the arbiter. A stream alone at the port is
-// granted on a short decode of its fresh payload instead, or keeps its ready
-// for one more request when any request could go ahead. At acceptance we take
-// a slot in the stream's response ring, and either push the operation into the
-// issue queue or answer a decode error on the spot.
+// The grant of a cycle reads only the registered holds of tkv_port_hold and
+// the slot counts, so no path runs from a request valid through the claim
+// arithmetic into the arbiter. A stream alone at the port is granted on a
+// short decode of its fresh payload instead, or keeps its ready for one more
+// request when any request could go ahead. At acceptance we take a slot in the
+// stream's response ring, and either push the operation into the issue queue
+// or answer a decode error on the spot.
 module tkv_frontend
   import tkv_pkg::*;
 #(
@@ -57,13 +56,10 @@ module tkv_frontend
     output logic o_push_free,
     output op_t  o_push_op,
 
-    // Fires of the issue unit, which end the claims. Only the op, order and
-    // count of the fired operation are read.
+    // Fires of the issue unit, which end the claims
     input logic i_alloc_fire,
     input logic i_free_fire,
-    /* verilator lint_off UNUSEDSIGNAL */
     input op_t  i_fire_op,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Slot writes from the engines
     input rsp_wr_t i_split_rsp,
@@ -76,8 +72,6 @@ module tkv_frontend
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned POOL_LOG2 = $clog2(NUM_PAGES);
-  localparam int unsigned ORDER_CODES = 1 << TKV_ORDER_W;
-  localparam int unsigned PART_BITS = TKV_COUNT_W - 1;
 
   // Slot writers of every stream
   localparam int unsigned WR_DECODE = 0;
@@ -85,39 +79,9 @@ module tkv_frontend
   localparam int unsigned WR_MERGE = 2;
   localparam int unsigned WRITERS = 3;
 
-  // Claims cover a full batch for every issue queue entry, the issue slot,
-  // the fired allocation and the request in acceptance, and one entry for
-  // each free in X1 to X3.
-  localparam int unsigned FREE_STAGES = 3;
-  localparam int unsigned ALLOC_HOLDERS = QUEUE_DEPTH + 3;
-  localparam int unsigned CLAIM_W = $clog2(ALLOC_HOLDERS * TKV_BATCH_MAX + FREE_STAGES + 1);
-  localparam int unsigned DIFF_W = CLAIM_W + 2;
-
-  // Spare room is kept saturated at one below the negated batch limit, which
-  // holds every request as surely as any lower value.
-  localparam int unsigned SPARE_FLOOR = TKV_BATCH_MAX + 1;
-  localparam int unsigned SPARE_W = $clog2(SPARE_FLOOR) + 1;
-  localparam int unsigned LEFT_W = SPARE_W + 1;
-  localparam int unsigned FIT_LEAVES = 1 << TKV_ORDER_W;
-  localparam int unsigned WIDE_FIT_W = TKV_COUNT_W + PART_BITS;
   localparam int unsigned OUT_W = $clog2(RSP_SLOTS + 1);
 
-  typedef logic [MAX_ORDER-1:0][TKV_COUNT_W-1:0] need_t;
-  typedef logic [CLAIM_W-1:0] claim_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [SPARE_W-1:0] spare_t;
-  typedef logic signed [LEFT_W-1:0] left_t;
   typedef logic [OUT_W-1:0] out_t;
-
-  // Decode of one request payload
-  typedef struct packed {
-    need_t                claim;
-    logic                 alloc;
-    logic                 free;
-    logic                 turn;
-    logic [MAX_ORDER-1:0] touched;
-    logic [MAX_ORDER-1:0] removes;
-  } decode_t;
 
   // Decode errors, first match wins
   function automatic status_e status_of(logic [1:0] op, order_t order, count_t count,
@@ -137,64 +101,6 @@ module tkv_frontend
       return ST_MISALIGNED;
     end
     return ST_OK;
-  endfunction
-
-  // Queue entries that an allocation can take at every order. Order k+d gives
-  // at most ceil(N / 2^d) blocks, and one block from k+4 on covers any batch.
-  function automatic need_t need_of(logic [1:0] op, order_t order, count_t count);
-    need_t  need;
-    count_t blocks;
-    need   = '0;
-    blocks = (op_e'(op) == OP_ALLOC) ? count_t'(1) : count;
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      if (order_t'(j) >= order) begin
-        need[j] = count_t'(1);
-        for (int d = 0; d < PART_BITS; d++) begin
-          if (order_t'(j) - order == order_t'(d)) begin
-            need[j] = count_t'(({1'b0, blocks} + (TKV_COUNT_W + 1)'((1 << d) - 1)) >> d);
-          end
-        end
-      end
-    end
-    return need;
-  endfunction
-
-  // Orders where a free can remove a buddy, one entry at each order it probes
-  function automatic logic [MAX_ORDER-1:0] removes_of(order_t order);
-    logic [MAX_ORDER-1:0] removes;
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      removes[j] = (order_t'(j) >= order) && (j < MAX_ORDER - 1);
-    end
-    return removes;
-  endfunction
-
-  function automatic need_t removes_claim(logic [MAX_ORDER-1:0] removes);
-    need_t claim;
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      claim[j] = count_t'(removes[j]);
-    end
-    return claim;
-  endfunction
-
-  function automatic decode_t decode_of(logic [1:0] op, order_t order, count_t count,
-                                        req_page_t page);
-    decode_t decode;
-    logic    enters;
-    enters         = (status_of(op, order, count, page) == ST_OK);
-    decode.turn    = (op_e'(op) == OP_ALLOC) || (op_e'(op) == OP_BATCH);
-    decode.alloc   = enters && decode.turn;
-    decode.free    = enters && (op_e'(op) == OP_FREE);
-    decode.removes = decode.free ? removes_of(order) : '0;
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      decode.touched[j] = enters && (order_t'(j) >= order);
-    end
-    decode.claim = '0;
-    if (decode.alloc) begin
-      decode.claim = need_of(op, order, count);
-    end else if (decode.free) begin
-      decode.claim = removes_claim(decode.removes);
-    end
-    return decode;
   endfunction
 
   // First request at or above the priority mask, else the first of all
@@ -229,204 +135,130 @@ module tkv_frontend
     return above;
   endfunction
 
-  // Smallest of the leaves, in a balanced tree
-  function automatic count_t smallest(count_t [FIT_LEAVES-1:0] leaves);
-    count_t [FIT_LEAVES-1:0] level;
-    level = leaves;
-    for (int width = FIT_LEAVES >> 1; width >= 1; width = width >> 1) begin
-      for (int i = 0; i < width; i++) begin
-        level[i] = (level[2*i+1] < level[2*i]) ? level[2*i+1] : level[2*i];
-      end
-    end
-    return level[0];
-  endfunction
-
-  // Registered decode of every stream
-  decode_t   [  NUM_STREAMS-1:0]                 dec_r;
-  decode_t   [  NUM_STREAMS-1:0]                 dec_nxt;
-  logic      [  NUM_STREAMS-1:0]                 known_r;
-  logic      [  NUM_STREAMS-1:0]                 live;
-
   // Grant and acceptance
-  logic      [  NUM_STREAMS-1:0]                 ready_r;
-  logic      [  NUM_STREAMS-1:0]                 ready_nxt;
-  logic                                          repeat_r;
-  logic      [  NUM_STREAMS-1:0]                 repeat_taken_r;
-  logic      [  NUM_STREAMS-1:0]                 accept;
-  logic                                          accept_any;
-  logic      [  NUM_STREAMS-1:0]                 acc_select;
-  logic                                          acc_charged;
-  logic      [  NUM_STREAMS-1:0]                 eligible;
-  logic      [  NUM_STREAMS-1:0]                 arb_grant;
-  logic      [  NUM_STREAMS-1:0]                 fresh_grant;
-  logic      [  NUM_STREAMS-1:0]                 repeat_grant;
-  logic      [  NUM_STREAMS-1:0]                 alone;
-  logic                                          queue_room;
-  logic                                          grant_open;
+  logic      [  NUM_STREAMS-1:0]              known_r;
+  logic      [  NUM_STREAMS-1:0]              live;
+  logic      [  NUM_STREAMS-1:0]              ready_r;
+  logic      [  NUM_STREAMS-1:0]              ready_nxt;
+  logic                                       repeat_r;
+  logic      [  NUM_STREAMS-1:0]              repeat_taken_r;
+  logic      [  NUM_STREAMS-1:0]              accept;
+  logic                                       accept_any;
+  logic      [  NUM_STREAMS-1:0]              acc_select;
+  logic                                       acc_charged;
+  logic      [  NUM_STREAMS-1:0]              eligible;
+  logic      [  NUM_STREAMS-1:0]              arb_grant;
+  logic      [  NUM_STREAMS-1:0]              fresh_grant;
+  logic      [  NUM_STREAMS-1:0]              repeat_grant;
+  logic      [  NUM_STREAMS-1:0]              alone;
+  logic                                       queue_room;
+  logic                                       grant_open;
 
-  // Claims and room
-  claim_t    [    MAX_ORDER-1:0]                 claim_r;
-  claim_t    [    MAX_ORDER-1:0]                 claim_nxt;
-  need_t                                         acc_claim;
-  need_t                                         fired_need_r;
-  logic                                          fired_valid_r;
-  need_t                                         free_release;
-  logic      [  FREE_STAGES-1:0]                 free_stage_r;
-  order_t    [  FREE_STAGES-1:0]                 free_order_r;
-  spare_t    [    MAX_ORDER-1:0]                 spare_r;
-  spare_t    [    MAX_ORDER-1:0]                 spare_nxt;
-  logic      [    MAX_ORDER-1:0]                 stocked_r;
-  left_t     [    MAX_ORDER-1:0]                 room_left;
-  logic                                          spare_full;
+  // Port hold
+  logic      [  NUM_STREAMS-1:0]              req_ok;
+  logic      [  NUM_STREAMS-1:0]              known_turn;
+  logic      [  NUM_STREAMS-1:0]              known_enters;
+  logic      [  NUM_STREAMS-1:0]              stream_hold;
+  logic      [  NUM_STREAMS-1:0]              fresh_ok;
+  logic                                       repeat_ok;
 
-  // Holds and turns
-  logic      [  NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
-  logic      [  NUM_STREAMS-1:0]                 stream_hold;
-  logic      [  NUM_STREAMS-1:0]                 turn_ok;
-  logic      [  NUM_STREAMS-1:0]                 known_turn;
-  logic      [  NUM_STREAMS-1:0]                 owner;
-  logic      [  NUM_STREAMS-1:0]                 owner_r;
-  logic      [  NUM_STREAMS-1:0]                 turn_above_r;
-  logic      [  NUM_STREAMS-1:0]                 turn_above_nxt;
-  logic      [  NUM_STREAMS-1:0]                 turn_before_r;
-  logic                                          grant_dropped;
-  logic                                          grant_takes_turn;
-  logic      [    MAX_ORDER-1:0]                 wait_r;
-  logic      [    MAX_ORDER-1:0]                 wait_nxt;
-  logic                                          wait_table_r;
-  logic                                          wait_table_nxt;
-  logic      [  NUM_STREAMS-1:0]                 stalled_r;
-
-  // Lone grant tables, indexed by order
-  count_t    [    MAX_ORDER-1:0][FIT_LEAVES-1:0] order_fit;
-  count_t    [  ORDER_CODES-1:0]                 fit;
-  logic      [  ORDER_CODES-1:0]                 busy_from;
-  logic      [  ORDER_CODES-1:0]                 wait_from;
-  logic      [  NUM_STREAMS-1:0]                 fresh_ok;
-  logic      [  NUM_STREAMS-1:0]                 fresh_turn;
+  // Turns
+  logic      [  NUM_STREAMS-1:0]              turn_ok;
+  logic      [  NUM_STREAMS-1:0]              owner;
+  logic      [  NUM_STREAMS-1:0]              turn_above_r;
+  logic      [  NUM_STREAMS-1:0]              turn_above_nxt;
+  logic      [  NUM_STREAMS-1:0]              turn_before_r;
+  logic                                       grant_dropped;
+  logic                                       grant_takes_turn;
+  logic      [  NUM_STREAMS-1:0]              stalled_r;
+  logic      [  NUM_STREAMS-1:0]              fresh_turn;
 
   // Response slots
-  out_t      [  NUM_STREAMS-1:0]                 outstanding_r;
-  logic      [  NUM_STREAMS-1:0]                 slot_free;
-  logic      [  NUM_STREAMS-1:0]                 slot_spare;
-  logic      [  NUM_STREAMS-1:0]                 ring_free;
-  logic      [  NUM_STREAMS-1:0]                 release_rsp;
+  out_t      [  NUM_STREAMS-1:0]              outstanding_r;
+  logic      [  NUM_STREAMS-1:0]              slot_free;
+  logic      [  NUM_STREAMS-1:0]              slot_spare;
+  logic      [  NUM_STREAMS-1:0]              ring_free;
+  logic      [  NUM_STREAMS-1:0]              release_rsp;
 
   // Accepted request
-  stream_t                                       acc_stream;
-  logic      [        TAG_W-1:0]                 acc_tag;
-  logic      [              1:0]                 acc_op_code;
-  op_e                                           acc_op;
-  order_t                                        acc_order;
-  count_t                                        acc_count;
-  req_page_t                                     acc_page;
-  slot_t                                         acc_slot;
-  slot_t     [  NUM_STREAMS-1:0]                 alloc_slot;
-  status_e                                       decode_status;
-  logic                                          decode_fail;
-  op_t                                           push_op;
-  logic                                          push;
+  stream_t                                    acc_stream;
+  logic      [        TAG_W-1:0]              acc_tag;
+  logic      [              1:0]              acc_op_code;
+  op_e                                        acc_op;
+  order_t                                     acc_order;
+  count_t                                     acc_count;
+  req_page_t                                  acc_page;
+  slot_t                                      acc_slot;
+  slot_t     [  NUM_STREAMS-1:0]              alloc_slot;
+  status_e                                    decode_status;
+  logic                                       decode_fail;
+  op_t                                        push_op;
+  logic                                       push;
 
   // Issue queue
-  logic                                          queue_full;
-  logic                                          queue_empty;
-  logic      [QUEUE_COUNT_W-1:0]                 queue_count;
+  logic                                       queue_full;
+  logic                                       queue_empty;
+  logic                                       queue_empty_nxt;
+  logic      [QUEUE_COUNT_W-1:0]              queue_count;
 
   // Slots
-  rsp_wr_t   [  NUM_STREAMS-1:0][   WRITERS-1:0] slot_wr;
-  logic      [  NUM_STREAMS-1:0]                 slot_pending;
-  status_e   [  NUM_STREAMS-1:0]                 rsp_status;
+  rsp_wr_t   [  NUM_STREAMS-1:0][WRITERS-1:0] slot_wr;
+  logic      [  NUM_STREAMS-1:0]              slot_pending;
+  status_e   [  NUM_STREAMS-1:0]              rsp_status;
 
-  err_rec_t                                      err_r;
-  err_rec_t                                      err_nxt;
-  logic                                          queue_empty_nxt;
-  logic                                          idle_r;
-
-  // Payload decode
-  //
-  // The payload holds while valid is high, so a stream that was valid and not
-  // accepted in the cycle before presents exactly the request in dec_r.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      dec_nxt[s] = decode_of(i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dec_r <= dec_nxt;
-  end
+  err_rec_t                                   err_r;
+  err_rec_t                                   err_nxt;
+  logic                                       idle_r;
 
   // Acceptance
   //
   // A request granted by the arbiter or on its own fresh payload is accepted
   // in the next cycle, so the ready selects its claim without the valid. The
-  // claim of a repeat is known one cycle after its acceptance. The holds
-  // count the claim even in a cycle where i_accept_en drops the ready, which
-  // keeps that input off the arbiter's path and only holds a request longer.
+  // claim of a repeat is known one cycle after its acceptance.
   assign accept = i_req_valid & o_req_ready;
   assign accept_any = |accept;
   assign acc_select = (ready_r & {NUM_STREAMS{!repeat_r}}) | repeat_taken_r;
   assign acc_charged = i_accept_en || (repeat_taken_r != '0);
   assign live = known_r & ~ready_r;
 
-  always_comb begin
-    acc_claim = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      acc_claim |= dec_r[s].claim & {$bits(need_t) {acc_select[s]}};
-    end
-  end
-
-  // Room left after the request in acceptance
-  always_comb begin
-    spare_full = 1'b1;
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
-      if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
-        spare_full = 1'b0;
-      end
-    end
-  end
-
-  // Claims
-  //
-  // An allocation's claim ends two cycles after its fire and a free's at the
-  // end of its X3, in both cases the cycle after o_room first counts the take
-  // or the removes, because spare_r sees o_room one cycle late.
-  always_comb begin
-    free_release = '0;
-    if (free_stage_r[FREE_STAGES-1]) begin
-      free_release = removes_claim(removes_of(free_order_r[FREE_STAGES-1]));
-    end
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      diff_t spare_wide;
-      claim_nxt[j] = claim_r[j] + claim_t'(count_t'(acc_claim[j] & {TKV_COUNT_W{acc_charged}})) -
-          claim_t'(fired_need_r[j]) -
-          claim_t'(free_release[j]);
-      spare_wide = diff_t'({1'b0, i_room[j]}) - diff_t'({1'b0, claim_nxt[j]});
-      spare_nxt[j] = (spare_wide < -diff_t'(SPARE_FLOOR)) ? -spare_t'(SPARE_FLOOR) :
-          spare_t'(spare_wide);
-    end
-  end
-
-  // Holds of the known requests
-  //
-  // An allocation is short at an order whose queue neither holds every free
-  // block nor has room for its need after the claims ahead of it. A free is
-  // held while the turn owner waits at an order where it could remove a
-  // buddy, and while the owner waits for the order table, because every
-  // free's check reads the table early and frees in every cycle would starve
-  // the mark drain.
+  // Port hold
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      for (int j = 0; j < MAX_ORDER; j++) begin
-        stream_short[s][j] = dec_r[s].alloc && (dec_r[s].claim[j] != '0) && !stocked_r[j] &&
-            (room_left[j] < left_t'({1'b0, dec_r[s].claim[j]}));
-      end
-      stream_hold[s] = ((i_map_busy & dec_r[s].touched) != '0) ||
-          (dec_r[s].alloc && i_table_busy) || (stream_short[s] != '0) ||
-          ((dec_r[s].removes & wait_r) != '0) || (dec_r[s].free && wait_table_r);
+      req_ok[s] = (status_of(i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]) == ST_OK);
     end
   end
+
+  tkv_port_hold #(
+      .MAX_ORDER  (MAX_ORDER),
+      .NUM_STREAMS(NUM_STREAMS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_hold (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .i_req_op     (i_req_op),
+      .i_req_order  (i_req_order),
+      .i_req_count  (i_req_count),
+      .i_req_ok     (req_ok),
+      .i_known      (known_r),
+      .i_acc_select (acc_select),
+      .i_acc_charged(acc_charged),
+      .i_owner      (owner),
+      .i_accept_en  (i_accept_en),
+      .i_room       (i_room),
+      .i_stocked    (i_stocked),
+      .i_map_busy   (i_map_busy),
+      .i_table_busy (i_table_busy),
+      .o_short      (o_short),
+      .i_alloc_fire (i_alloc_fire),
+      .i_free_fire  (i_free_fire),
+      .i_fire_op    (i_fire_op),
+      .o_turn       (known_turn),
+      .o_enters     (known_enters),
+      .o_hold       (stream_hold),
+      .o_fresh_ok   (fresh_ok),
+      .o_repeat_ok  (repeat_ok)
+  );
 
   // Response slots, without the release of this cycle
   always_comb begin
@@ -448,41 +280,11 @@ module tkv_frontend
   always_comb begin
     logic [NUM_STREAMS-1:0] contender;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      contender[s] = live[s] && dec_r[s].turn && (slot_free[s] || !stalled_r[s]);
+      contender[s] = live[s] && known_turn[s] && (slot_free[s] || !stalled_r[s]);
     end
     owner = first_from(contender, turn_above_r);
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      turn_ok[s] = !dec_r[s].turn || owner[s];
-    end
-  end
-
-  // What the owner waits for
-  //
-  // The orders collect for as long as the same request owns the turn. A new
-  // owner starts from its own wait, and the bits fall a cycle after it leaves.
-  // The bits are frozen while acceptance is stopped. The rebuild keeps every
-  // map busy and would add orders that the owner never waited for, and
-  // clearing them would let an order of the owner's wait come back.
-  always_comb begin
-    logic keep;
-    o_short        = '0;
-    wait_nxt       = '0;
-    wait_table_nxt = 1'b0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (owner[s]) begin
-        o_short |= stream_short[s];
-        wait_nxt |= stream_short[s] | (i_map_busy & dec_r[s].touched);
-        wait_table_nxt |= dec_r[s].alloc && i_table_busy;
-      end
-    end
-    keep = (owner != '0) && (owner == owner_r);
-    if (keep) begin
-      wait_nxt       = wait_nxt | wait_r;
-      wait_table_nxt = wait_table_nxt || wait_table_r;
-    end
-    if (!i_accept_en) begin
-      wait_nxt       = wait_r;
-      wait_table_nxt = wait_table_r;
+      turn_ok[s] = !known_turn[s] || owner[s];
     end
   end
 
@@ -509,70 +311,18 @@ module tkv_frontend
       .o_grant  (arb_grant)
   );
 
-  // Lone grant tables
-  //
-  // fit[k] is the largest batch at order k whose need fits the room left at
-  // every order from k up, saturated at 16, from registers only. Order k+d
-  // fits up to its room times 2^d blocks, and the smallest of those is taken
-  // in a balanced tree rather than a chain through the orders.
-  always_comb begin
-    for (int j = 0; j < MAX_ORDER; j++) begin
-      for (int d = 0; d < FIT_LEAVES; d++) begin
-        logic [WIDE_FIT_W-1:0] scaled;
-        scaled = WIDE_FIT_W'(room_left[j][PART_BITS-1:0]) << ((d < int'(PART_BITS)) ? d : PART_BITS);
-        if (stocked_r[j] || (room_left[j] >= left_t'(TKV_BATCH_MAX))) begin
-          order_fit[j][d] = count_t'(TKV_BATCH_MAX);
-        end else if (room_left[j] <= 0) begin
-          order_fit[j][d] = '0;
-        end else if (scaled >= WIDE_FIT_W'(TKV_BATCH_MAX)) begin
-          order_fit[j][d] = count_t'(TKV_BATCH_MAX);
-        end else begin
-          order_fit[j][d] = count_t'(scaled);
-        end
-      end
-    end
-
-    for (int k = 0; k < int'(ORDER_CODES); k++) begin
-      count_t [FIT_LEAVES-1:0] leaves;
-      busy_from[k] = 1'b0;
-      wait_from[k] = 1'b0;
-      for (int d = 0; d < FIT_LEAVES; d++) begin
-        leaves[d] = count_t'(TKV_BATCH_MAX);
-        if (k + d < MAX_ORDER) begin
-          leaves[d]    = order_fit[k+d][d];
-          busy_from[k] = busy_from[k] || i_map_busy[k+d];
-          if (k + d < MAX_ORDER - 1) begin
-            wait_from[k] = wait_from[k] || wait_r[k+d];
-          end
-        end
-      end
-      fit[k] = smallest(leaves);
-    end
-  end
-
   // Lone grants
   //
-  // Both need every other valid low, so no waiting stream is passed. A fresh
-  // payload sees only the op decode, the order select and a 5-bit compare. A
-  // repeat keeps the ready of a stream accepted on any other grant while the
-  // unknown next request could take at most 16 entries at every order.
+  // Both need every other valid low, so no waiting stream is passed. A repeat
+  // keeps the ready of a stream accepted on any other grant while the unknown
+  // next request could go ahead.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      logic   [NUM_STREAMS-1:0] others;
-      order_t                   order;
-      logic                     fresh;
-      others   = i_req_valid;
+      logic [NUM_STREAMS-1:0] others;
+      logic                   fresh;
+      others = i_req_valid;
       others[s] = 1'b0;
       alone[s] = (others == '0);
-      order    = i_req_order[s];
-
-      unique case (op_e'(i_req_op[s]))
-        OP_ALLOC: fresh_ok[s] = (fit[order] != '0) && !busy_from[order] && !i_table_busy;
-        OP_BATCH:
-        fresh_ok[s] = (i_req_count[s] <= fit[order]) && !busy_from[order] && !i_table_busy;
-        OP_FREE: fresh_ok[s] = !busy_from[order] && !wait_from[order] && !wait_table_r;
-        default: fresh_ok[s] = 1'b1;
-      endcase
       fresh_turn[s] = (op_e'(i_req_op[s]) == OP_ALLOC) || (op_e'(i_req_op[s]) == OP_BATCH);
 
       fresh = i_req_valid[s] && !known_r[s] && !ready_r[s];
@@ -583,7 +333,7 @@ module tkv_frontend
       // stops a repeat for a stream that dropped its valid in reset, while
       // this unit still runs, from raising a second ready.
       repeat_grant[s] = ready_r[s] && i_req_valid[s] && i_accept_en && !repeat_r && alone[s] &&
-          spare_full && (i_map_busy == '0) && !i_table_busy && slot_spare[s] && queue_room;
+          repeat_ok && slot_spare[s] && queue_room;
     end
   end
 
@@ -594,12 +344,6 @@ module tkv_frontend
   // i_accept_en was never taken, so the turn and the arbiter's own pointer go
   // back to where they stood before that grant. Otherwise the stream would
   // lose its place across a REINIT.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      known_turn[s] = dec_r[s].turn;
-    end
-  end
-
   assign grant_takes_turn = ((arb_grant & known_turn) != '0) ||
       ((fresh_grant & fresh_turn) != '0) || (repeat_grant != '0);
   assign grant_dropped = (ready_r != '0) && !i_accept_en;
@@ -620,17 +364,8 @@ module tkv_frontend
       ready_r        <= '0;
       repeat_r       <= 1'b0;
       repeat_taken_r <= '0;
-      claim_r        <= '0;
-      fired_need_r   <= '0;
-      fired_valid_r  <= 1'b0;
-      free_stage_r   <= '0;
-      spare_r        <= '0;
-      stocked_r      <= '0;
       turn_above_r   <= '1;
       turn_before_r  <= '1;
-      owner_r        <= '0;
-      wait_r         <= '0;
-      wait_table_r   <= 1'b0;
       stalled_r      <= '0;
       outstanding_r  <= '0;
     end else begin
@@ -638,26 +373,13 @@ module tkv_frontend
       ready_r        <= ready_nxt;
       repeat_r       <= (repeat_grant != '0);
       repeat_taken_r <= accept & {NUM_STREAMS{repeat_r}};
-      claim_r        <= claim_nxt;
-      fired_need_r   <= i_alloc_fire ? need_of(i_fire_op.op, i_fire_op.order, i_fire_op.count) : '0;
-      fired_valid_r  <= i_alloc_fire;
-      free_stage_r   <= {free_stage_r[FREE_STAGES-2:0], i_free_fire};
-      spare_r        <= spare_nxt;
-      stocked_r      <= i_stocked;
       turn_above_r   <= turn_above_nxt;
       turn_before_r  <= turn_above_r;
-      owner_r        <= owner;
-      wait_r         <= wait_nxt;
-      wait_table_r   <= wait_table_nxt;
       stalled_r      <= o_rsp_valid & ~i_rsp_ready;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         outstanding_r[s] <= outstanding_r[s] + out_t'(accept[s]) - out_t'(release_rsp[s]);
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    free_order_r <= {free_order_r[FREE_STAGES-2:0], i_fire_op.order};
   end
 
   // Ready falls with i_accept_en in the same cycle, so a re-run of the
@@ -824,9 +546,6 @@ module tkv_frontend
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_accept_en || grant_dropped |-> (ready_nxt == '0) && (accept == '0));
 
-  a_claim_select_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(acc_select));
-
   // Repeats
   a_repeat_grants_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -838,20 +557,10 @@ module tkv_frontend
                    ((ring_free & o_req_ready) != '0) && !queue_full);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check_stream
-    // A known request that is still valid is the one decoded. A stream may
-    // drop its valid while the reset input of the top is low, and this unit
-    // runs on for two cycles after that, so the checks that the valid is
-    // still there sit at the ports in tkv_top.
-    a_known_decode :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     known_r[s] && i_req_valid[s] |-> (dec_r[s] == decode_of(
-        i_req_op[s], i_req_order[s], i_req_count[s], i_req_page[s]
-    )));
-
     // The claim charged at acceptance belongs to a request that is pushed
     a_claim_matches_push :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     accept[s] && !repeat_r |-> (dec_r[s].alloc || dec_r[s].free) == push);
+                     accept[s] && !repeat_r |-> known_enters[s] == push);
 
     // The slot count agrees with the slot ring
     a_slot_count_agrees :
@@ -882,17 +591,12 @@ module tkv_frontend
   a_fire_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_fire && i_free_fire));
 
-  // Claims never wrap, and none is left once nothing holds one
+  // No claim is left once nothing holds one
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
-    a_claim_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     32'(claim_r[j]) + 32'(acc_claim[j]) >=
-                     32'(fired_need_r[j]) + 32'(free_release[j]));
-
     a_claim_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     queue_empty && (issue_slot_r == '0) && !fired_valid_r &&
-                     (free_stage_r == '0) |-> claim_r[j] == '0);
+                     queue_empty && (issue_slot_r == '0) && !u_hold.fired_valid_r &&
+                     (u_hold.free_stage_r == '0) |-> u_hold.claim_r[j] == '0);
   end
 
   // Fair acceptance: from the cycle after a stream first presents an
@@ -954,6 +658,7 @@ module tkv_frontend
   a_idle_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_idle == (queue_empty && (check_pending == '0)));
+
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);

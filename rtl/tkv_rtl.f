@@ -13,6 +13,7 @@ tkv_free_map.sv
 tkv_mark_buffer.sv
 tkv_order_table.sv
 tkv_rsp_slots.sv
+tkv_port_hold.sv
 tkv_frontend.sv
 tkv_split_plan.sv
 tkv_issue_count.sv

@@ -16,7 +16,7 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_FAIR --top tkv_frontend_fair_fv tkv_pkg.sv tkv_fifo.sv tkv_rr_arb.sv tkv_rsp_slots.sv tkv_frontend.sv tkv_frontend_fv.sv tkv_frontend_fair_fv.sv
+read_slang -D SYNTHESIS -D CHECK_FAIR --top tkv_frontend_fair_fv tkv_pkg.sv tkv_fifo.sv tkv_rr_arb.sv tkv_rsp_slots.sv tkv_port_hold.sv tkv_frontend.sv tkv_frontend_fv.sv tkv_frontend_fair_fv.sv
 prep -top tkv_frontend_fair_fv
 
 [files]
@@ -24,6 +24,7 @@ prep -top tkv_frontend_fair_fv
 ../../rtl/tkv_fifo.sv
 ../../rtl/tkv_rr_arb.sv
 ../../rtl/tkv_rsp_slots.sv
+../../rtl/tkv_port_hold.sv
 ../../rtl/tkv_frontend.sv
 tkv_frontend_fv.sv
 tkv_frontend_fair_fv.sv

@@ -658,20 +658,20 @@ module tkv_frontend_fv
       end
 `endif
 `ifdef CHECK_CLAIM
-      assert (u_frontend.fired_valid_r == alloc_fired_r);
-      assert (u_frontend.fired_need_r == (alloc_fired_r ? alloc_need_r : '0));
-      assert (u_frontend.free_stage_r == free_stage_r);
+      assert (u_frontend.u_hold.fired_valid_r == alloc_fired_r);
+      assert (u_frontend.u_hold.fired_need_r == (alloc_fired_r ? alloc_need_r : '0));
+      assert (u_frontend.u_hold.free_stage_r == free_stage_r);
       assert (u_frontend.repeat_taken_r == late_r);
       for (int i = 0; i < FREE_STAGES; i++) begin
-        if (free_stage_r[i]) assert (u_frontend.free_order_r[i] == free_stage_order_r[i]);
+        if (free_stage_r[i]) assert (u_frontend.u_hold.free_order_r[i] == free_stage_order_r[i]);
       end
       for (int j = 0; j < MAX_ORDER; j++) begin
-        assert (32'(u_frontend.claim_r[j]) == 32'(expect_claim[j]));
-        assert (32'(u_frontend.claim_r[j]) + 32'(u_frontend.acc_claim[j]) >=
-            32'(u_frontend.fired_need_r[j]) + 32'(u_frontend.free_release[j]));
-        assert (32'(u_frontend.claim_r[j]) <= CLAIM_LIMIT);
+        assert (32'(u_frontend.u_hold.claim_r[j]) == 32'(expect_claim[j]));
+        assert (32'(u_frontend.u_hold.claim_r[j]) + 32'(u_frontend.u_hold.acc_claim[j]) >=
+            32'(u_frontend.u_hold.fired_need_r[j]) + 32'(u_frontend.u_hold.free_release[j]));
+        assert (32'(u_frontend.u_hold.claim_r[j]) <= CLAIM_LIMIT);
         if (!op_valid && !slot_valid_r && !alloc_fired_r && (free_stage_r == '0)) begin
-          assert (u_frontend.claim_r[j] == '0);
+          assert (u_frontend.u_hold.claim_r[j] == '0);
         end
       end
 `endif

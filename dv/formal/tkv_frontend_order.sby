@@ -11,7 +11,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_ORDER --top tkv_frontend_fv tkv_pkg.sv tkv_fifo.sv tkv_rr_arb.sv tkv_rsp_slots.sv tkv_frontend.sv tkv_frontend_fv.sv
+read_slang -D SYNTHESIS -D CHECK_ORDER --top tkv_frontend_fv tkv_pkg.sv tkv_fifo.sv tkv_rr_arb.sv tkv_rsp_slots.sv tkv_port_hold.sv tkv_frontend.sv tkv_frontend_fv.sv
 prep -top tkv_frontend_fv
 
 [files]
@@ -19,5 +19,6 @@ prep -top tkv_frontend_fv
 ../../rtl/tkv_fifo.sv
 ../../rtl/tkv_rr_arb.sv
 ../../rtl/tkv_rsp_slots.sv
+../../rtl/tkv_port_hold.sv
 ../../rtl/tkv_frontend.sv
 tkv_frontend_fv.sv

@@ -37,7 +37,7 @@ depth 26
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS --top tkv_top_own_traffic_fv tkv_fv_fakeregfile_64x64.sv tkv_pkg.sv tkv_ram.sv tkv_bank_ram.sv tkv_fifo.sv tkv_rr_arb.sv tkv_free_queue.sv tkv_free_pending.sv tkv_free_levels.sv tkv_refill_walker.sv tkv_free_probe.sv tkv_free_map.sv tkv_mark_buffer.sv tkv_order_table.sv tkv_rsp_slots.sv tkv_frontend.sv tkv_split_plan.sv tkv_issue_count.sv tkv_issue.sv tkv_split_engine.sv tkv_coalesce.sv tkv_init.sv tkv_watermark.sv tkv_err_log.sv tkv_regs.sv tkv_top.sv tkv_top_own_traffic_fv.sv
+read_slang -D SYNTHESIS --top tkv_top_own_traffic_fv tkv_fv_fakeregfile_64x64.sv tkv_pkg.sv tkv_ram.sv tkv_bank_ram.sv tkv_fifo.sv tkv_rr_arb.sv tkv_free_queue.sv tkv_free_pending.sv tkv_free_levels.sv tkv_refill_walker.sv tkv_free_probe.sv tkv_free_map.sv tkv_mark_buffer.sv tkv_order_table.sv tkv_rsp_slots.sv tkv_port_hold.sv tkv_frontend.sv tkv_split_plan.sv tkv_issue_count.sv tkv_issue.sv tkv_split_engine.sv tkv_coalesce.sv tkv_init.sv tkv_watermark.sv tkv_err_log.sv tkv_regs.sv tkv_top.sv tkv_top_own_traffic_fv.sv
 prep -top tkv_top_own_traffic_fv
 chformal -lower
 sim -clock i_clk -resetn i_rst_n -n 95 -w -assert -q
@@ -59,6 +59,7 @@ tkv_fv_fakeregfile_64x64.sv
 ../../rtl/tkv_mark_buffer.sv
 ../../rtl/tkv_order_table.sv
 ../../rtl/tkv_rsp_slots.sv
+../../rtl/tkv_port_hold.sv
 ../../rtl/tkv_frontend.sv
 ../../rtl/tkv_split_plan.sv
 ../../rtl/tkv_issue_count.sv
