@@ -470,10 +470,11 @@ module tkv_frontend
     end
 
     tkv_rsp_slots #(
-        .TAG_W      (TAG_W),
-        .RSP_SLOTS  (RSP_SLOTS),
-        .WRITERS    (WRITERS),
-        .PAGE_WRITER(WR_SPLIT)
+        .TAG_W       (TAG_W),
+        .RSP_SLOTS   (RSP_SLOTS),
+        .WRITERS     (WRITERS),
+        .PAGE_WRITER (WR_SPLIT),
+        .ALLOC_WRITER(WR_DECODE)
     ) u_slots (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -515,19 +516,22 @@ module tkv_frontend
 
   // Idle flag
   //
-  // idle_r is loaded with the idle state of the next cycle, so it equals the
-  // empty queue and no pending slot in every cycle without their logic on
-  // its output.
+  // A request accepted in this cycle either enters the issue queue, which is
+  // then not empty in the next cycle, or is answered at acceptance, so its
+  // slot is not pending. idle_r therefore looks only at the slots taken
+  // before, and the queue's empty flag is added in the next cycle. That keeps
+  // the decode of the accepted payload out of the register, and o_idle still
+  // equals the empty queue and no pending slot in every cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b1;
     end else begin
-      idle_r <= queue_empty_nxt && !(|slot_pending);
+      idle_r <= !(|slot_pending);
     end
   end
 
   assign o_err  = err_r;
-  assign o_idle = idle_r;
+  assign o_idle = idle_r && queue_empty;
 
 `ifndef SYNTHESIS
   a_one_accept :
@@ -659,6 +663,8 @@ module tkv_frontend
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_idle == (queue_empty && (check_pending == '0)));
 
+  a_idle_follows_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_empty_nxt |=> !o_idle);
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);

@@ -12,7 +12,10 @@ module tkv_rsp_slots
     parameter int unsigned TAG_W = 8,
     parameter int unsigned RSP_SLOTS = 2,
     parameter int unsigned WRITERS = 3,
-    parameter int unsigned PAGE_WRITER = 1
+    parameter int unsigned PAGE_WRITER = 1,
+    // Writer that only answers the slot taken in the same cycle, or WRITERS
+    // for none
+    parameter int unsigned ALLOC_WRITER = WRITERS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,12 +37,15 @@ module tkv_rsp_slots
     output count_t                                      o_rsp_count,
     output logic    [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] o_rsp_page,
 
-    // A slot taken and not yet written, as it will stand in the next cycle
+    // A slot taken before this cycle and not yet written, as it will stand in
+    // the next cycle
     output logic o_pending
 );
 
   localparam int unsigned INDEX_W = (RSP_SLOTS > 1) ? $clog2(RSP_SLOTS) : 1;
   localparam logic [INDEX_W-1:0] LAST_SLOT = INDEX_W'(RSP_SLOTS - 1);
+  localparam logic [WRITERS-1:0] ALLOC_MASK = (ALLOC_WRITER < WRITERS) ?
+      WRITERS'(1) << ALLOC_WRITER : '0;
 
   typedef logic [TKV_BATCH_MAX-1:0][TKV_PAGE_W-1:0] pages_t;
 
@@ -67,6 +73,8 @@ module tkv_rsp_slots
   count_t  [RSP_SLOTS-1:0]              write_count;
   logic    [RSP_SLOTS-1:0]              write_en;
   logic    [RSP_SLOTS-1:0]              page_en;
+  logic    [RSP_SLOTS-1:0]              kept;
+  logic    [RSP_SLOTS-1:0]              answered;
 
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
     return (index == LAST_SLOT) ? '0 : index + INDEX_W'(1);
@@ -152,7 +160,19 @@ module tkv_rsp_slots
   // cycle is counted free from the next one.
   assign o_alloc_slot = slot_t'(tail_r);
   assign o_slot_free  = !used_r[tail_r];
-  assign o_pending    = |(used_nxt & ~filled_nxt);
+
+  // Pending slots of the next cycle, without the slot taken now and without
+  // the writer that answers at acceptance. That writer can only hit the slot
+  // taken now, which is left out anyway, so dropping it changes no value and
+  // keeps the decode of the accepted payload off the flag.
+  always_comb begin
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      kept[j]     = used_r[j] && !(release_head && (head_r == INDEX_W'(j)));
+      answered[j] = filled_r[j] || ((write_hit[j] & ~ALLOC_MASK) != '0);
+    end
+  end
+
+  assign o_pending = |(kept & ~answered);
 
   assign o_rsp_valid  = used_r[head_r] && filled_r[head_r];
   assign o_rsp_tag    = tag_r[head_r];
@@ -207,6 +227,13 @@ module tkv_rsp_slots
 
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !used_r[tail_r]);
+
+  if (ALLOC_WRITER < WRITERS) begin : g_check_alloc_writer
+    a_alloc_writer_new_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_wr[ALLOC_WRITER].valid |->
+                     i_alloc && (i_wr[ALLOC_WRITER].slot == slot_t'(tail_r)));
+  end
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,8 @@ module tkv_rsp_slots_fv
     parameter int unsigned TAG_W = 4,
     parameter int unsigned RSP_SLOTS = 3,
     parameter int unsigned WRITERS = 3,
-    parameter int unsigned PAGE_WRITER = 1
+    parameter int unsigned PAGE_WRITER = 1,
+    parameter int unsigned ALLOC_WRITER = 0
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -36,8 +37,9 @@ module tkv_rsp_slots_fv
   tkv_rsp_slots #(
       .TAG_W      (TAG_W),
       .RSP_SLOTS  (RSP_SLOTS),
-      .WRITERS    (WRITERS),
-      .PAGE_WRITER(PAGE_WRITER)
+      .WRITERS     (WRITERS),
+      .PAGE_WRITER (PAGE_WRITER),
+      .ALLOC_WRITER(ALLOC_WRITER)
   ) u_slots (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -98,10 +100,12 @@ module tkv_rsp_slots_fv
 
   // The front end accepts only into a free slot, and the engine writes every
   // request once, after or in the cycle of its acceptance. Only the page
-  // writer carries a count, with zero pages at and beyond it.
+  // writer carries a count, with zero pages at and beyond it, and the
+  // acceptance writer writes only the slot taken in the same cycle.
   always_comb begin
     if (i_rst_n) begin
       if (i_alloc) assume (slot_free);
+      if (i_wr[ALLOC_WRITER].valid) assume (i_alloc && (i_wr[ALLOC_WRITER].slot == alloc_slot));
       for (int w = 0; w < WRITERS; w++) begin
         if (i_wr[w].valid) begin
           assume (i_wr[w].slot < slot_t'(RSP_SLOTS));
@@ -163,18 +167,15 @@ module tkv_rsp_slots_fv
   // Properties
   logic   oldest_written;
   logic   oldest_busy;
-  logic   any_waiting;
   pages_t expect_page;
   logic   rsp_matches;
 
   always_comb begin
     oldest_written = 1'b0;
     oldest_busy = 1'b0;
-    any_waiting = 1'b0;
     rsp_matches = 1'b0;
     expect_page = '0;
     for (int j = 0; j < RSP_SLOTS; j++) begin
-      any_waiting = any_waiting || (busy_r[j] && !written_r[j]);
       if (is_oldest[j]) begin
         oldest_busy = 1'b1;
         oldest_written = written_r[j];
@@ -187,14 +188,25 @@ module tkv_rsp_slots_fv
     end
   end
 
-  // o_pending stands for the next cycle, so it is compared with the record
-  // one cycle later, after a cycle out of reset
-  logic pending_r;
-  logic running_r;
+  // o_pending stands for the next cycle and the slots taken before its own
+  // cycle, so it is compared with the record one cycle later, without the
+  // slot taken in the cycle before, after a cycle out of reset
+  logic                 pending_r;
+  logic                 running_r;
+  logic [RSP_SLOTS-1:0] alloc_r;
+  logic                 kept_waiting;
 
   always_ff @(posedge i_clk) begin
     pending_r <= pending;
     running_r <= started_r && i_rst_n;
+    alloc_r   <= is_alloc;
+  end
+
+  always_comb begin
+    kept_waiting = 1'b0;
+    for (int j = 0; j < RSP_SLOTS; j++) begin
+      kept_waiting = kept_waiting || (busy_r[j] && !written_r[j] && !alloc_r[j]);
+    end
   end
 
   always_comb begin
@@ -205,7 +217,7 @@ module tkv_rsp_slots_fv
       assert (oldest_busy == (outstanding != '0));
       assert (rsp_valid == (oldest_busy && oldest_written));
       if (rsp_valid) assert (rsp_matches);
-      if (running_r) assert (pending_r == any_waiting);
+      if (running_r) assert (pending_r == kept_waiting);
     end
   end
 
