@@ -520,7 +520,10 @@ Fifth review
        delayed.
      - Medium
      - No change in the design. The budget says so, and at MAX_ORDER 4 the
-       case is measured against the free bound of 16.
+       case is measured against the free bound of 16. The repeat rule of the
+       interface now counts the FREE's claim (row W1). Here the queue holds
+       every free block of the order, so the repeat after F0 is still given,
+       and the test checks that.
      - ``test_free_behind_refill_wait``
 
 Findings of the tests
@@ -543,11 +546,18 @@ Findings of the tests
        refused. The ALLOC was accepted two cycles after F0 instead of in the
        next one.
      - Medium
-     - None. Judging the repeat from the spare entries before the FREE gave
-       the repeat, but broke the delay bound of row W5, so the claim counts
-       and the case is a known miss of the test.
+     - The interface changed to the rule that the RTL applies. The repeat
+       needs 16 spare entries at every order after the claims of every
+       request in flight, the FREE just accepted included, which claims one
+       entry at each order from its own to MAX_ORDER-2. The front end cannot
+       see at acceptance whether the FREE takes a queued buddy, and judging
+       the repeat from the entries before the FREE broke the delay bound
+       (row W5). The interface now gives this case as an example of no
+       repeat.
      - ``test_free_behind_refill_wait`` (six variants below the queue and
-       four merging ones), listed as a known miss
+       four merging ones), which checks the repeat where the interface gives
+       it (the queue holds every free block) and its absence where it does
+       not
    * - W2
      - Chain build, seed 902: CTRL.REINIT written in the cycle after an
        ALLOC of stream 6 rose, with the seven other streams flooding FREEs

@@ -100,6 +100,17 @@ that could take a queued block away from an allocation that holds the turn
 unresolved, and to any request while internal buffers are full. A held
 request is not timed, because latency starts at acceptance.
 
+The holds count queue entries. The queue of every order holds up to 16 of
+the lowest free blocks of that order. An accepted request claims entries
+until it has left the engine: an ALLOC or BATCH of ``N`` blocks at order ``k``
+claims ``ceil(N / 2^(j-k))`` entries at each order ``j`` from ``k`` to
+``k+3`` and one at every order above, and a FREE claims one at each order
+from its own to MAX_ORDER-2, for the buddy that it may take out of the queue.
+A FREE is claimed whether or not it merges, because its buddy is only seen
+when it probes. The spare entries of an order are its queued blocks less all
+claims. An order whose queue holds every free block of the order has room for
+any request.
+
 Holding is fair. Between the cycle after the first cycle in which a stream
 presents an ALLOC or BATCH and the cycle that accepts it, at most
 NUM_STREAMS - 1 ALLOC or BATCH requests of other streams are accepted. A
@@ -122,11 +133,14 @@ queue entries than are spare, it has a free response slot, the issue queue
 has room and no free map from its order up is busy. An allocation also
 waits for a busy order table, and a FREE for a request held at an order
 that it probes. A lone stream also keeps its ready after
-an acceptance when any next request could go ahead, that is when every
-order's queue can still give a full batch or holds every free block of its
-order and the stream still has a free response slot after the request just
-accepted, and the request accepted on such a repeat is followed by a gap of
-one cycle. A lone stream is never held for another stream.
+an acceptance when any next request could go ahead, that is when every order
+has 16 spare entries after the request just accepted or holds every free
+block of its order, no free map or order table is busy, and the stream still
+has a free response slot after that request. For example, a FREE of order 0
+into a full order-0 queue with more free blocks in the bitmap leaves 15 spare
+entries there, so the stream gets no repeat. The request accepted on a repeat
+is followed by a gap of one cycle. A lone stream is never held for another
+stream.
 
 A request that holds the allocation turn (it is the first ALLOC or BATCH from
 the turn pointer) is accepted at most ``H`` cycles after it takes the turn,

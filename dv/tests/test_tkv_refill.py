@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import random
+from collections import Counter
 from dataclasses import dataclass
 from typing import Optional
 
@@ -26,7 +27,6 @@ from tkv_helpers import (
 from tkv_model import Op, Status
 from tkv_targets import (
     ALLOC_BOUND,
-    ANY,
     DELAY_BOUND,
     MAP_DRAIN,
     add_known_misses,
@@ -417,24 +417,6 @@ async def test_free_behind_waiting_batch(dut):
 LEAF_WORD = 64
 
 
-# The front end counts the claim of the FREE in acceptance in the repeat test.
-# Leaving it out gave this repeat, but a merging FREE then delayed the batch
-# taken on the repeat by 7 to 11 cycles, past the 4 that a free may delay an
-# allocation.
-add_known_misses(
-    [
-        (
-            "test_free_behind_refill_wait",
-            ANY,
-            "responses",
-            "with the order-0 queue full, three more free blocks in the bitmap and a FREE in flight that pushes one out, "
-            "the lone stream gets no repeat grant, although the queue can still give a full batch",
-            "gave no repeat grant",
-        ),
-    ]
-)
-
-
 # Scattered layouts
 
 
@@ -724,15 +706,32 @@ async def test_free_into_refilling_word(dut):
 # A free behind an allocation that waits for a refill
 
 
+def repeat_after_free(env: Env, free: Request) -> bool:
+    """Whether the interface gives a lone stream its repeat right after the
+    FREE, on a quiet engine where every queue holds the lowest free blocks of
+    its order. Every order needs 16 spare entries after the FREE's claim of
+    one entry at each order from its own to MAX_ORDER-2, unless its queue
+    holds every free block of the order."""
+    top = env.build.max_order - 1
+    for order in range(env.build.max_order):
+        free_count = env.model.free_count(order)
+        claim = 1 if free.order <= order < top else 0
+        if free_count > QUEUE_DEPTH and QUEUE_DEPTH - claim < BATCH_MAX:
+            return False
+    return True
+
+
 @tkv_test()
 async def test_free_behind_refill_wait(dut):
     """Sixteen free order-0 blocks with live buddies, all queued, and up to
     three more above them. A FREE F0 below them pushes the last queued
-    block out, an ALLOC or BATCH A is taken on the repeat grant, and a FREE
-    F1 presents in the cycle after. In the merging variants F0 instead
-    merges with the lowest queued block, so a batch of 16 taken on the
-    repeat waits for one block of refill. F1 must meet the free bound
-    whatever A waits for, and both latencies are logged."""
+    block out, an ALLOC or BATCH A follows on the same stream, and a FREE
+    F1 presents three cycles after F0. In the merging variants F0 instead
+    merges with the lowest queued block. A is taken on the repeat grant
+    exactly where the interface gives one: with the queue holding every
+    free block, and never with more blocks in the bitmap, where F0's claim
+    leaves 15 spare entries. F1 must meet the free bound whatever A waits
+    for, and all latencies are logged."""
     env = await Env.create(dut, seed=712, budget=300_000, name="free behind refill wait")
     build = env.build
     bound = free_bound(build.max_order)
@@ -743,8 +742,8 @@ async def test_free_behind_refill_wait(dut):
     base = usable_region(env, 64)
     worst = (0, "")
     longest_wait = 0
-    missed: list[str] = []
-    repeats: list[str] = []
+    wrong: list[str] = []
+    repeats: Counter[str] = Counter()
     batch = Request(Op.BATCH, order=0, count=BATCH_MAX)
     alloc = Request(Op.ALLOC, order=0)
     # F0 below the queue, as (blocks above the queue, F0, A, F1)
@@ -771,8 +770,10 @@ async def test_free_behind_refill_wait(dut):
         if merges and (release ^ 1 not in env.model.free_blocks(0)[:QUEUE_DEPTH] or env.model.free_count(0) <= QUEUE_DEPTH):
             env.fail(f"the layout for F0 at {release} has its buddy outside the queue or no block in the map")
 
+        release_request = Request(Op.FREE, order=0, page=release)
+        expected = repeat_after_free(env, release_request)
         planned = env.cycle + 8
-        first = await present_at(env, Request(Op.FREE, order=0, page=release), 0, planned)
+        first = await present_at(env, release_request, 0, planned)
         taken = env.send(Request(allocation.op, allocation.order, allocation.count, gap=0), 0)
         second = await present_at(env, Request(Op.FREE, order=0, page=page), behind, planned + 3)
         await env.settle()
@@ -782,23 +783,22 @@ async def test_free_behind_refill_wait(dut):
         name = f"{extra} blocks above the queue, F0 {'merging' if merges else 'below the queue'}, {timeline(tickets)}"
         dut._log.info("F0 latency %d, A latency %d, F1 latency %d: %s", first.latency, taken.latency, second.latency, name)
         repeated = taken.accept_cycle == first.accept_cycle + 1
-        if merges:
-            # F0 takes a queued block away, so after it 15 of the 18 free
-            # order-0 blocks are queued and the rule does not give the repeat
-            repeats.append(f"{'repeat' if repeated else 'no repeat'} after the merging F0, A waited {taken.latency} cycles")
-        elif not repeated:
-            missed.append(f"A was not taken on the repeat grant after F0, though the queue of order 0 could still give a full batch: {name}")
-            dut._log.error("%s", missed[-1])
+        repeats["repeat" if repeated else "no repeat"] += 1
+        if repeated != expected:
+            wrong.append(f"A was {'' if repeated else 'not '}taken on the repeat grant after F0, where the interface gives {'one' if expected else 'none'}: {name}")
+            dut._log.error("%s", wrong[-1])
         env.measure("free latency", second.latency, bound, f"F1 behind A: {name}")
         if second.latency > worst[0]:
             worst = (second.latency, name)
         longest_wait = max(longest_wait, taken.latency)
-    dut._log.info("merging F0: %s", "; ".join(repeats))
+    dut._log.info("repeat grants after F0: %s", dict(repeats))
     dut._log.info("longest F1 latency %d of %d, longest A latency %d: %s", worst[0], bound, longest_wait, worst[1])
     await env.free_all()
     await env.finish()
-    if missed:
-        env.fail(f"{len(missed)} of {len(variants)} variants with F0 below the queue gave no repeat grant, first: {missed[0]}")
+    if wrong:
+        env.fail(f"{len(wrong)} of {len(variants) + len(merging)} variants broke the repeat rule, first: {wrong[0]}")
+    if not repeats["repeat"] or not repeats["no repeat"]:
+        env.fail(f"the variants gave {dict(repeats)}, so one side of the repeat rule was not exercised")
 
 
 # A free behind an allocation that waits for a long refill
