@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan has been reviewed five times, each time by reviewers who had no
+The plan has been reviewed six times, each time by reviewers who had no
 part in the design and read only the requirements and the plan, never the RTL
 or the tests. Their job was to break it. They worked concrete cases through
 the plan step by step and reported only faults they could show with a failing
@@ -29,6 +29,9 @@ case.
   walker take and a pending write, a refill racing inserts and removes below
   its word, back-to-back frees and the chain build's free bound, and found
   them covered.
+- The sixth review read the stocked-order limit and the busy-soon hold of
+  the port, written for row W10, before their RTL was written (rows X1 to
+  X4).
 
 Rows W1 to W4 came from the top-level tests and from the checks that moved
 to the ports, after the fifth review's fixes were built. Rows W5 to W9 came
@@ -667,20 +670,19 @@ Findings of the tests
        two FREEs behind it take 19 and 18 cycles against the free bound of
        16. At 2^20 pages the batch takes 24 cycles against the bound of 20.
      - High
-     - No fix yet. Neither the stocked flag nor the FREE's claim counts
-       the pushed-out block, as in row W1. A limit that holds an
-       allocation at a stocked order while FREEs in flight can push a
-       block out (17 less the claims) closed this case on the small, chain
-       and mid builds, but two random tests of the chain build then gave a
-       free latency of 17 against 16 (``test_reset_at_every_age``,
-       ``test_batch_not_starved``), so it was not taken. That cycle comes
-       from a batch admitted by the ordinary room rule while the order-0
-       map was about to be busy with evictions. Holding allocations on the
-       maps' busy-soon flags as well brought both tests to 15 of 16 on the
-       chain build, but that change has not been reviewed or run on every
-       build.
-     - ``test_free_behind_spilled_refill`` on the small, chain and mid
-       builds, as a listed miss
+     - A stocked order now has room for any request only while its queue
+       has room for a block of every FREE in flight at or below its order.
+       Otherwise it has 17 spare entries less the claims (16 at the top
+       order), because after the first push the queue is full and every
+       later loss of a queued block is a pop or a remove that holds a claim,
+       the pusher's own claim excepted. Allocations are also held while a
+       map from their order up, below the top order, is about to turn busy,
+       which closes the chain-build cycle that the limit alone had cost. The
+       batch waits at the port until the walker has brought the pushed
+       block back and is answered as on a quiet engine. Reviewed as rows X1
+       to X3.
+     - ``test_free_behind_spilled_refill`` on every build, and
+       ``test_batch_behind_queue_filling_free``
    * - W11
      - Software moves reserved range 0 while a REINIT build runs. It writes
        CTRL.REINIT, then RSV_BASE_0 and RSV_COUNT_0. The initializer took
@@ -700,3 +702,71 @@ Findings of the tests
      - ``test_reg_rsv_write_during_reset_build`` and
        ``test_reg_rsv_write_during_reinit_build`` on the small and mid
        builds, and ``test_ranges_held_per_run`` in ``dv/unit/init``
+
+Sixth review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - The headroom of a stocked order missed the insert of a FREE in the
+       cycle after its X3, because ``o_room`` shows an X3 insert a cycle
+       late and the FREE had already left the insert count. Small build,
+       order 0 stocked with 15 queued blocks and its orders above empty, a
+       lone stream's FREE(0, 62) that fills the queue, FREE(0, 2) that
+       pushes 62 out, an ALLOC and a BATCH of 16: the batch could be granted
+       in the cycle after the first FREE's X3, with the order read as open,
+       and would wait inside for the walker.
+     - High
+     - As built the case does not fail, because the issue unit's
+       ``o_stocked`` is low in every cycle with a merged insert at its order,
+       so ``stocked_r`` is low in the cycle after that X3 and the order
+       cannot read as open there. The headroom now counts a FREE through its
+       X3 anyway, so the rule does not rest on that timing.
+     - ``test_batch_behind_queue_filling_free`` (the sequence with gaps of 0
+       to 2 cycles before the ALLOC and before the batch)
+   * - X2
+     - The limit ``17 - C`` dropped the pushing FREE's claim in the cycle
+       after its X3, one block too high if ``stocked_r`` still showed the
+       order stocked there. In W10 the batch could be granted on a limit of
+       16 with 15 blocks queued.
+     - High if the flag trails
+     - The stocked flag does not trail (row X1). The limit now also counts a
+       FREE's claim through its X3, one cycle longer than the spare room
+       does.
+     - ``test_free_behind_spilled_refill``,
+       ``test_batch_behind_queue_filling_free``
+   * - X3
+     - The busy-soon flag covers the two cycles after a grant, but the
+       allocation fires three or more cycles after it, and FREEs already
+       past the port can still evict into the map's pending buffer. Chain
+       build: seven streams' order-0 FREEs below a full queue, each of which
+       evicts, and an ALLOC granted while the estimate was three. Worked by
+       hand, the FREE accepted after the ALLOC is answered after 17 cycles
+       against 16, and 18 behind an ALLOC of order 1 whose plan is not proof
+       against the merge. The window is older than the hold, which only
+       narrows it.
+     - High
+     - None in this change. Closing the window needs each map's pending
+       count at the port, next to the evictions that FREEs in flight can
+       still cause, which belongs to a change of the free map. The case is
+       measured by a directed test, which sweeps the ALLOC over the first
+       nine cycles of such a flood at orders 0 and 1.
+     - ``test_alloc_among_evicting_frees``
+   * - X4
+     - After a reset the headroom register read 0, which counts a stocked
+       order as open, although the design text said that the reset values
+       only hold requests.
+     - Low
+     - ``headroom_r`` resets to -1, so a stocked order is not open before
+       the register is first loaded. ``stocked_r`` resets low as well, and
+       nothing is accepted before the pool is built.
+     - Every reset of ``make test``
+

@@ -108,8 +108,16 @@ claims ``ceil(N / 2^(j-k))`` entries at each order ``j`` from ``k`` to
 from its own to MAX_ORDER-2, for the buddy that it may take out of the queue.
 A FREE is claimed whether or not it merges, because its buddy is only seen
 when it probes. The spare entries of an order are its queued blocks less all
-claims. An order whose queue holds every free block of the order has room for
-any request.
+claims. An order whose queue holds every free block of the order is stocked.
+A stocked order has room for any request while its queue also has room for
+one more block for every FREE in flight at or below its order, because then
+no FREE can push a queued block out to the bitmap. Otherwise it has 17 spare
+entries less the claims (16 at the top order, where FREEs claim nothing). A
+FREE counts here from its acceptance until its response is valid. For
+example, with the order-0 queue full and holding every free block, one FREE
+of order 0 in flight leaves room for a BATCH of 16 at order 0, and two leave
+room for 15, so such a batch waits at the port until the FREEs are answered
+and the walker has brought a pushed block back.
 
 Holding is fair. Between the cycle after the first cycle in which a stream
 presents an ALLOC or BATCH and the cycle that accepts it, at most
@@ -131,12 +139,14 @@ earliest. A request of a stream that is alone (no other ``i_req_valid``
 high) is accepted in the cycle after its valid rises when it needs no more
 queue entries than are spare, it has a free response slot, the issue queue
 has room and no free map from its order up is busy. An allocation also
-waits for a busy order table, and a FREE for a request held at an order
-that it probes. A lone stream also keeps its ready after
+waits for a busy order table and for a free map from its order up, below
+the top order, that is about to become busy, and a FREE waits for a request
+held at an order that it probes. A lone stream also keeps its ready after
 an acceptance when any next request could go ahead, that is when every order
-has 16 spare entries after the request just accepted or holds every free
-block of its order, no free map or order table is busy, and the stream still
-has a free response slot after that request. For example, a FREE of order 0
+has 16 spare entries after the request just accepted or is stocked with room
+for any request, no free map or order table is busy, no free map below the
+top order is about to become busy, and the stream still has a free response
+slot after that request. For example, a FREE of order 0
 into a full order-0 queue with more free blocks in the bitmap leaves 15 spare
 entries there, so the stream gets no repeat. The request accepted on a repeat
 is followed by a gap of one cycle. A lone stream is never held for another

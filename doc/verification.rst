@@ -10,8 +10,7 @@ checked after every request. The bounds of the requirements are checked by
 every test that can measure them, and a miss fails the test unless it is
 listed with its reason in the known-miss table of ``dv/tb/tkv_targets.py``.
 A test module can add rows of its own to that table with
-``add_known_misses``, as ``dv/tests/test_tkv_refill.py`` does for
-``test_free_behind_refill_wait``. The measured figures are in the README.
+``add_known_misses``. The measured figures are in the README.
 
 Top-level and unit tests
 ------------------------

@@ -42,6 +42,7 @@ module tkv_frontend
     input  qcount_t [MAX_ORDER-1:0] i_room,
     input  logic    [MAX_ORDER-1:0] i_stocked,
     input  logic    [MAX_ORDER-1:0] i_map_busy,
+    input  logic    [MAX_ORDER-1:0] i_busy_soon,
     input  logic                    i_table_busy,
     output logic    [MAX_ORDER-1:0] o_short,
 
@@ -248,6 +249,7 @@ module tkv_frontend
       .i_room       (i_room),
       .i_stocked    (i_stocked),
       .i_map_busy   (i_map_busy),
+      .i_busy_soon  (i_busy_soon),
       .i_table_busy (i_table_busy),
       .o_short      (o_short),
       .i_alloc_fire (i_alloc_fire),
@@ -595,12 +597,17 @@ module tkv_frontend
   a_fire_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_fire && i_free_fire));
 
-  // No claim is left once nothing holds one
+  // No claim and no insert count is left once nothing holds one
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
     a_claim_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      queue_empty && (issue_slot_r == '0) && !u_hold.fired_valid_r &&
                      (u_hold.free_stage_r == '0) |-> u_hold.claim_r[j] == '0);
+
+    a_inserts_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     queue_empty && (issue_slot_r == '0) && (u_hold.free_stage_r == '0) |->
+                     u_hold.inserts_r[j] == '0);
   end
 
   // Fair acceptance: from the cycle after a stream first presents an

@@ -2,10 +2,12 @@
 //
 // We decode every stream's payload into a register in the cycle it is
 // presented, and keep the queue entries that accepted requests still claim at
-// every order against the room that the issue unit reports. From those
-// registers alone we decide which known requests must wait at the port, what
-// the allocation that owns the turn waits for, and whether a lone stream may
-// be granted on its fresh payload or repeated.
+// every order against the room that the issue unit reports. A stocked order,
+// whose queue holds every free block, has room for anything only while no
+// FREE in flight can push a block out of it. From those registers alone we
+// decide which known requests must wait at the port, what the allocation that
+// owns the turn waits for, and whether a lone stream may be granted on its
+// fresh payload or repeated.
 module tkv_port_hold
   import tkv_pkg::*;
 #(
@@ -34,6 +36,7 @@ module tkv_port_hold
     input  qcount_t [MAX_ORDER-1:0] i_room,
     input  logic    [MAX_ORDER-1:0] i_stocked,
     input  logic    [MAX_ORDER-1:0] i_map_busy,
+    input  logic    [MAX_ORDER-1:0] i_busy_soon,
     input  logic                    i_table_busy,
     output logic    [MAX_ORDER-1:0] o_short,
 
@@ -66,6 +69,12 @@ module tkv_port_hold
   localparam int unsigned CLAIM_W = $clog2(ALLOC_HOLDERS * TKV_BATCH_MAX + FREE_STAGES + 1);
   localparam int unsigned DIFF_W = CLAIM_W + 2;
 
+  // Every FREE in flight: the issue queue, the slot, X1 to X3 and the one in
+  // acceptance
+  localparam int unsigned INSERT_HOLDERS = QUEUE_DEPTH + FREE_STAGES + 2;
+  localparam int unsigned INSERT_W = $clog2(INSERT_HOLDERS + 1);
+  localparam int unsigned TOP_ORDER = MAX_ORDER - 1;
+
   // Spare room is kept saturated at one below the negated batch limit, which
   // holds every request as surely as any lower value.
   localparam int unsigned SPARE_FLOOR = TKV_BATCH_MAX + 1;
@@ -76,6 +85,7 @@ module tkv_port_hold
 
   typedef logic [MAX_ORDER-1:0][TKV_COUNT_W-1:0] need_t;
   typedef logic [CLAIM_W-1:0] claim_t;
+  typedef logic [INSERT_W-1:0] insert_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [SPARE_W-1:0] spare_t;
   typedef logic signed [LEFT_W-1:0] left_t;
@@ -88,6 +98,7 @@ module tkv_port_hold
     logic                 turn;
     logic [MAX_ORDER-1:0] touched;
     logic [MAX_ORDER-1:0] removes;
+    logic [MAX_ORDER-1:0] inserts;
   } decode_t;
 
   // Queue entries that an allocation can take at every order. Order k+d gives
@@ -127,6 +138,15 @@ module tkv_port_hold
     return claim;
   endfunction
 
+  // Orders where a free can insert its merged block
+  function automatic logic [MAX_ORDER-1:0] inserts_of(order_t order);
+    logic [MAX_ORDER-1:0] inserts;
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      inserts[j] = (order_t'(j) >= order);
+    end
+    return inserts;
+  endfunction
+
   function automatic decode_t decode_of(logic [1:0] op, order_t order, count_t count, logic enters);
     decode_t decode;
     decode.turn    = (op_e'(op) == OP_ALLOC) || (op_e'(op) == OP_BATCH);
@@ -136,7 +156,8 @@ module tkv_port_hold
     for (int j = 0; j < MAX_ORDER; j++) begin
       decode.touched[j] = enters && (order_t'(j) >= order);
     end
-    decode.claim = '0;
+    decode.inserts = decode.free ? decode.touched : '0;
+    decode.claim   = '0;
     if (decode.alloc) begin
       decode.claim = need_of(op, order, count);
     end else if (decode.free) begin
@@ -173,8 +194,22 @@ module tkv_port_hold
   spare_t  [  MAX_ORDER-1:0]                 spare_r;
   spare_t  [  MAX_ORDER-1:0]                 spare_nxt;
   logic    [  MAX_ORDER-1:0]                 stocked_r;
+  left_t   [  MAX_ORDER-1:0]                 spare_left;
   left_t   [  MAX_ORDER-1:0]                 room_left;
   logic                                      spare_full;
+
+  // Stocked orders
+  insert_t [  MAX_ORDER-1:0]                 inserts_r;
+  insert_t [  MAX_ORDER-1:0]                 inserts_nxt;
+  logic    [  MAX_ORDER-1:0]                 acc_insert;
+  logic    [  MAX_ORDER-1:0]                 insert_release;
+  spare_t  [  MAX_ORDER-1:0]                 headroom_r;
+  spare_t  [  MAX_ORDER-1:0]                 headroom_nxt;
+  spare_t  [  MAX_ORDER-1:0]                 limit_r;
+  spare_t  [  MAX_ORDER-1:0]                 limit_nxt;
+  left_t   [  MAX_ORDER-1:0]                 limit_left;
+  logic    [  MAX_ORDER-1:0]                 open;
+  logic    [  MAX_ORDER-1:0]                 soon;
 
   // Holds and the owner's wait
   logic    [NUM_STREAMS-1:0][ MAX_ORDER-1:0] stream_short;
@@ -189,6 +224,7 @@ module tkv_port_hold
   count_t  [  MAX_ORDER-1:0][FIT_LEAVES-1:0] order_fit;
   count_t  [ORDER_CODES-1:0]                 fit;
   logic    [ORDER_CODES-1:0]                 busy_from;
+  logic    [ORDER_CODES-1:0]                 soon_from;
   logic    [ORDER_CODES-1:0]                 wait_from;
 
   // Payload decode
@@ -218,22 +254,38 @@ module tkv_port_hold
   // a cycle where the enable drops the ready, which keeps that input off the
   // arbiter's path and only holds a request longer.
   always_comb begin
-    acc_claim = '0;
+    acc_claim  = '0;
+    acc_insert = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       acc_claim |= dec_r[s].claim & {$bits(need_t) {i_acc_select[s]}};
+      acc_insert |= dec_r[s].inserts & {MAX_ORDER{i_acc_select[s]}};
     end
   end
 
   // Room left after the request in acceptance
+  //
+  // A stocked order is open, with room for any request, while its queue has
+  // room for a block from every FREE in flight at or below it, the one in
+  // acceptance included, because then none can be pushed out. Otherwise its
+  // room is the limit, which is never below the spare room.
   always_comb begin
     spare_full = 1'b1;
     for (int j = 0; j < MAX_ORDER; j++) begin
-      room_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
-      if (!stocked_r[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
+      spare_left[j] = left_t'(spare_r[j]) - left_t'({1'b0, acc_claim[j]});
+      limit_left[j] = left_t'(limit_r[j]) - left_t'({1'b0, acc_claim[j]});
+      room_left[j] = stocked_r[j] ? limit_left[j] : spare_left[j];
+      open[j] = stocked_r[j] && ((headroom_r[j] > 0) || ((headroom_r[j] == 0) && !acc_insert[j]));
+      if (!open[j] && (room_left[j] < left_t'(TKV_BATCH_MAX))) begin
         spare_full = 1'b0;
       end
     end
   end
+
+  // Maps below the top order that may turn busy within two cycles. The top
+  // order is never probed and drains one entry a cycle under merges, so its
+  // flag can stay up through a run of frees that merge to the top, and every
+  // allocation reaches it.
+  assign soon = i_busy_soon & ~(MAX_ORDER'(1) << TOP_ORDER);
 
   // Claims
   //
@@ -241,9 +293,11 @@ module tkv_port_hold
   // end of its X3, in both cases the cycle after i_room first counts the take
   // or the removes, because spare_r sees i_room one cycle late.
   always_comb begin
-    free_release = '0;
+    free_release   = '0;
+    insert_release = '0;
     if (free_stage_r[FREE_STAGES-1]) begin
-      free_release = removes_claim(removes_of(free_order_r[FREE_STAGES-1]));
+      free_release   = removes_claim(removes_of(free_order_r[FREE_STAGES-1]));
+      insert_release = inserts_of(free_order_r[FREE_STAGES-1]);
     end
     for (int j = 0; j < MAX_ORDER; j++) begin
       diff_t spare_wide;
@@ -256,23 +310,48 @@ module tkv_port_hold
     end
   end
 
+  // Stocked-order limit
+  //
+  // After the first push out of a full queue it holds 16 blocks, and every
+  // later loss is a pop or a buddy remove that holds a claim, except the
+  // pushing FREE's own claim, which it cannot use where it inserts. So the
+  // queue keeps 17 less the claims, and 16 less at the top order, where
+  // FREEs claim nothing. Both the limit and the headroom count a FREE through
+  // its X3, so they still count it in the cycle after, before i_room and the
+  // stocked flag show what its X3 did.
+  always_comb begin
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      diff_t limit_wide;
+      inserts_nxt[j] = inserts_r[j] + insert_t'(acc_insert[j] && i_acc_charged) -
+          insert_t'(insert_release[j]);
+      headroom_nxt[j] = spare_t'(TKV_QUEUE_DEPTH) - spare_t'({1'b0, i_room[j]}) -
+          spare_t'({1'b0, inserts_r[j]}) - spare_t'(acc_insert[j] && i_acc_charged);
+      limit_wide = diff_t'(TKV_QUEUE_DEPTH + ((j < int'(TOP_ORDER)) ? 1 : 0)) -
+          diff_t'({1'b0, claim_nxt[j]}) - diff_t'(free_release[j]);
+      limit_nxt[j] = (limit_wide < -diff_t'(SPARE_FLOOR)) ? -spare_t'(SPARE_FLOOR) :
+          spare_t'(limit_wide);
+    end
+  end
+
   // Holds of the known requests
   //
-  // An allocation is short at an order whose queue neither holds every free
-  // block nor has room for its need after the claims ahead of it. A free is
-  // held while the turn owner waits at an order where it could remove a
-  // buddy, and while the owner waits for the order table, because every
-  // free's check reads the table early and frees in every cycle would starve
-  // the mark drain.
+  // An allocation is short at an order that is not open and has no room for
+  // its need after the claims ahead of it. It also waits while a map it
+  // touches is busy or about to be, because the frees queued behind it would
+  // wait in the issue slot with it. A free is held while the turn owner waits
+  // at an order where it could remove a buddy, and while the owner waits for
+  // the order table, because every free's check reads the table early and
+  // frees in every cycle would starve the mark drain.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int j = 0; j < MAX_ORDER; j++) begin
-        stream_short[s][j] = dec_r[s].alloc && (dec_r[s].claim[j] != '0) && !stocked_r[j] &&
+        stream_short[s][j] = dec_r[s].alloc && (dec_r[s].claim[j] != '0) && !open[j] &&
             (room_left[j] < left_t'({1'b0, dec_r[s].claim[j]}));
       end
       stream_hold[s] = ((i_map_busy & dec_r[s].touched) != '0) ||
-          (dec_r[s].alloc && i_table_busy) || (stream_short[s] != '0) ||
-          ((dec_r[s].removes & wait_r) != '0) || (dec_r[s].free && wait_table_r);
+          (dec_r[s].alloc && (i_table_busy || ((soon & dec_r[s].touched) != '0))) ||
+          (stream_short[s] != '0) || ((dec_r[s].removes & wait_r) != '0) ||
+          (dec_r[s].free && wait_table_r);
     end
   end
 
@@ -294,6 +373,9 @@ module tkv_port_hold
       if (i_owner[s]) begin
         o_short |= stream_short[s];
         wait_nxt |= stream_short[s] | (i_map_busy & dec_r[s].touched);
+        if (dec_r[s].alloc) begin
+          wait_nxt |= soon & dec_r[s].touched;
+        end
         wait_table_nxt |= dec_r[s].alloc && i_table_busy;
       end
     end
@@ -316,6 +398,9 @@ module tkv_port_hold
       free_stage_r  <= '0;
       spare_r       <= '0;
       stocked_r     <= '0;
+      inserts_r     <= '0;
+      headroom_r    <= '1;
+      limit_r       <= '0;
       owner_r       <= '0;
       wait_r        <= '0;
       wait_table_r  <= 1'b0;
@@ -326,6 +411,9 @@ module tkv_port_hold
       free_stage_r  <= {free_stage_r[FREE_STAGES-2:0], i_free_fire};
       spare_r       <= spare_nxt;
       stocked_r     <= i_stocked;
+      inserts_r     <= inserts_nxt;
+      headroom_r    <= headroom_nxt;
+      limit_r       <= limit_nxt;
       owner_r       <= i_owner;
       wait_r        <= wait_nxt;
       wait_table_r  <= wait_table_nxt;
@@ -347,7 +435,7 @@ module tkv_port_hold
       for (int d = 0; d < FIT_LEAVES; d++) begin
         logic [WIDE_FIT_W-1:0] scaled;
         scaled = WIDE_FIT_W'(room_left[j][PART_BITS-1:0]) << ((d < int'(PART_BITS)) ? d : PART_BITS);
-        if (stocked_r[j] || (room_left[j] >= left_t'(TKV_BATCH_MAX))) begin
+        if (open[j] || (room_left[j] >= left_t'(TKV_BATCH_MAX))) begin
           order_fit[j][d] = count_t'(TKV_BATCH_MAX);
         end else if (room_left[j] <= 0) begin
           order_fit[j][d] = '0;
@@ -362,12 +450,14 @@ module tkv_port_hold
     for (int k = 0; k < int'(ORDER_CODES); k++) begin
       count_t [FIT_LEAVES-1:0] leaves;
       busy_from[k] = 1'b0;
+      soon_from[k] = 1'b0;
       wait_from[k] = 1'b0;
       for (int d = 0; d < FIT_LEAVES; d++) begin
         leaves[d] = count_t'(TKV_BATCH_MAX);
         if (k + d < MAX_ORDER) begin
           leaves[d]    = order_fit[k+d][d];
           busy_from[k] = busy_from[k] || i_map_busy[k+d];
+          soon_from[k] = soon_from[k] || soon[k+d];
           if (k + d < MAX_ORDER - 1) begin
             wait_from[k] = wait_from[k] || wait_r[k+d];
           end
@@ -381,22 +471,25 @@ module tkv_port_hold
   //
   // A fresh payload sees only the op decode, the order select and a 5-bit
   // compare. A repeat is allowed while the unknown next request could take
-  // at most 16 entries at every order and nothing is busy.
+  // at most 16 entries at every order and nothing is busy or about to be.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       order_t order;
       order = i_req_order[s];
       unique case (op_e'(i_req_op[s]))
-        OP_ALLOC: o_fresh_ok[s] = (fit[order] != '0) && !busy_from[order] && !i_table_busy;
+        OP_ALLOC:
+        o_fresh_ok[s] = (fit[order] != '0) && !busy_from[order] && !soon_from[order] &&
+            !i_table_busy;
         OP_BATCH:
-        o_fresh_ok[s] = (i_req_count[s] <= fit[order]) && !busy_from[order] && !i_table_busy;
+        o_fresh_ok[s] = (i_req_count[s] <= fit[order]) && !busy_from[order] &&
+            !soon_from[order] && !i_table_busy;
         OP_FREE: o_fresh_ok[s] = !busy_from[order] && !wait_from[order] && !wait_table_r;
         default: o_fresh_ok[s] = 1'b1;
       endcase
     end
   end
 
-  assign o_repeat_ok = spare_full && (i_map_busy == '0) && !i_table_busy;
+  assign o_repeat_ok = spare_full && (i_map_busy == '0) && (soon == '0) && !i_table_busy;
 
 `ifndef SYNTHESIS
   a_claim_select_onehot :
@@ -417,12 +510,27 @@ module tkv_port_hold
     )));
   end
 
-  // Claims never wrap
+  // Claims and insert counts never wrap
   for (genvar j = 0; j < MAX_ORDER; j++) begin : g_check_claims
     a_claim_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      32'(claim_r[j]) + 32'(acc_claim[j]) >=
                      32'(fired_need_r[j]) + 32'(free_release[j]));
+
+    a_insert_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     32'(inserts_r[j]) + 32'(acc_insert[j]) >= 32'(insert_release[j]));
+
+    a_insert_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inserts_r[j]) <= INSERT_HOLDERS);
+
+    // A FREE claims an entry at every order below the top where it can
+    // insert, so an insert count never exceeds the claims there
+    if (j < TOP_ORDER) begin : g_below_top
+      a_inserts_claimed :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       32'(inserts_r[j]) <= 32'(claim_r[j]));
+    end
   end
 `endif
 

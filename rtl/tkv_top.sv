@@ -282,6 +282,7 @@ module tkv_top
       .i_room      (queue_room),
       .i_stocked   (queue_stocked),
       .i_map_busy  (map_busy),
+      .i_busy_soon (map_busy_soon),
       .i_table_busy(table_busy),
       .o_short     (queue_short),
       .o_op_valid  (op_valid),

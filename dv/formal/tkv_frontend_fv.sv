@@ -22,6 +22,7 @@ module tkv_frontend_fv
     input qcount_t [  MAX_ORDER-1:0]                     i_room,
     input logic    [  MAX_ORDER-1:0]                     i_stocked,
     input logic    [  MAX_ORDER-1:0]                     i_map_busy,
+    input logic    [  MAX_ORDER-1:0]                     i_busy_soon,
     input logic                                          i_table_busy,
 
     // Engine choices: pop, fire, and which fired request each engine answers
@@ -98,6 +99,7 @@ module tkv_frontend_fv
       .i_room         (i_room),
       .i_stocked      (i_stocked),
       .i_map_busy     (i_map_busy),
+      .i_busy_soon    (i_busy_soon),
       .i_table_busy   (i_table_busy),
       .o_short        (short),
       .o_op_valid     (op_valid),
@@ -432,6 +434,7 @@ module tkv_frontend_fv
   logic    [NUM_STREAMS-1:0] late_r;
   index_t  [NUM_STREAMS-1:0] late_index_r;
   claims_t                   expect_claim;
+  claims_t                   expect_inserts;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,6 +449,29 @@ module tkv_frontend_fv
     free_stage_order_r <= {free_stage_order_r[FREE_STAGES-2:0], slot_op_r.order};
     alloc_need_r       <= need_of(slot_op_r.op, slot_op_r.order, slot_op_r.count);
     late_index_r       <= in_r;
+  end
+
+  // A FREE can insert its merged block at every order from its own up, and
+  // the insert counts follow the same charge and release as its claims
+  always_comb begin
+    expect_inserts = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int r = 0; r < RSP_SLOTS; r++) begin
+        if (busy_r[s][r] && pushed_r[s][r] && !fired_r[s][r] && (op_e'(op_r[s][r]) == OP_FREE)
+            && !(late_r[s] && (late_index_r[s] == index_t'(r)))) begin
+          for (int j = 0; j < MAX_ORDER; j++) begin
+            if (order_r[s][r] <= order_t'(j)) expect_inserts[j] = expect_inserts[j] + 8'd1;
+          end
+        end
+      end
+    end
+    for (int j = 0; j < MAX_ORDER; j++) begin
+      for (int i = 0; i < FREE_STAGES; i++) begin
+        if (free_stage_r[i] && (free_stage_order_r[i] <= order_t'(j))) begin
+          expect_inserts[j] = expect_inserts[j] + 8'd1;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -667,11 +693,13 @@ module tkv_frontend_fv
       end
       for (int j = 0; j < MAX_ORDER; j++) begin
         assert (32'(u_frontend.u_hold.claim_r[j]) == 32'(expect_claim[j]));
+        assert (32'(u_frontend.u_hold.inserts_r[j]) == 32'(expect_inserts[j]));
         assert (32'(u_frontend.u_hold.claim_r[j]) + 32'(u_frontend.u_hold.acc_claim[j]) >=
             32'(u_frontend.u_hold.fired_need_r[j]) + 32'(u_frontend.u_hold.free_release[j]));
         assert (32'(u_frontend.u_hold.claim_r[j]) <= CLAIM_LIMIT);
         if (!op_valid && !slot_valid_r && !alloc_fired_r && (free_stage_r == '0)) begin
           assert (u_frontend.u_hold.claim_r[j] == '0);
+          assert (u_frontend.u_hold.inserts_r[j] == '0);
         end
       end
 `endif

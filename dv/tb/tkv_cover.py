@@ -77,7 +77,7 @@ REVIEW_ROWS = {
     "W7": ("not applicable", "a naming finding"),
     "W8": ("assertion a_stopped_grants_nothing", "an assertion finding, whose assertion runs in every test"),
     "W9": ("bank RAM unit test fifo_random", "a unit bench connection and a comment"),
-    "W10": ("test_free_behind_spilled_refill", "a BATCH of 16 accepted while a FREE that pushes a queued block out and a FREE that merges with a queued block of its order are in flight"),
+    "W10": ("test_free_behind_spilled_refill", "a BATCH of 16 presented while a FREE that pushes a queued block out and a FREE that merges with a queued block of its order, both accepted before it, are in flight"),
 }
 
 
@@ -444,13 +444,14 @@ class PortCover:
                     hit("review.V4")
 
     def review_spill(self, tickets: list) -> None:
-        """A BATCH of 16 accepted while a FREE that pushes a queued block out
-        and a FREE that merges with a queued block of its order are both
-        still unanswered."""
+        """A BATCH of 16 presented while a FREE that pushes a queued block
+        out and a FREE that merges with a queued block of its order, both
+        accepted before it, are still unanswered. The port holds such a
+        batch, so it is counted from its first valid cycle."""
         for index, batch in enumerate(tickets):
             if not (is_ok(batch, BATCH) and batch.request.count == BATCH_MAX):
                 continue
-            cycle, order = batch.accept_cycle, batch.request.order
+            cycle, order = batch.present_cycle, batch.request.order
             window = [t for t in tickets[max(0, index - 16) : index] if answered_after(t, cycle)]
             if any(merges_queued(t, order) for t in window) and any(pushes_out(t, order) for t in window):
                 hit("review.W10")

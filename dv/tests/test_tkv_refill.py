@@ -29,7 +29,6 @@ from tkv_targets import (
     ALLOC_BOUND,
     DELAY_BOUND,
     MAP_DRAIN,
-    add_known_misses,
     free_bound,
     leaf_word_refill,
     level1_word_refill,
@@ -846,25 +845,6 @@ SPILLED_REFILLS = (
     LongRefill("two pushes and two merges over level-1 words", pushes=2, merging=2, level1=True),
 )
 
-SPILLED_MISS = (
-    "a batch of 16 accepted behind a FREE that pushes a block out of a queue that held every free block and a FREE "
-    "that merges with a queued block waits inside for the walker"
-)
-
-
-add_known_misses(
-    [
-        ("test_free_behind_spilled_refill", "small", "free latency", SPILLED_MISS + ", and the FREE behind it misses the free bound"),
-        ("test_free_behind_spilled_refill", "small", "alloc delay by free", SPILLED_MISS),
-        ("test_free_behind_spilled_refill", "chain", "free latency", SPILLED_MISS + ", and the FREE behind it misses the free bound"),
-        ("test_free_behind_spilled_refill", "chain", "alloc delay by free", SPILLED_MISS),
-        ("test_free_behind_spilled_refill", "mid", "alloc delay by free", SPILLED_MISS),
-        # The default build does not run the test in CI
-        ("test_free_behind_spilled_refill", "default", "batch latency", SPILLED_MISS + " past the allocation bound"),
-        ("test_free_behind_spilled_refill", "default", "alloc delay by free", SPILLED_MISS),
-    ]
-)
-
 
 def open_words(env: Env, start: int, end: int) -> list[int]:
     """First pages of the leaf words from start to end whose first eight pages are unreserved."""
@@ -1142,3 +1122,132 @@ async def test_free_behind_spilled_refill(dut):
     allocation bound."""
     env = await Env.create(dut, seed=714, budget=400_000, name="free behind spilled refill")
     await long_refills(env, SPILLED_REFILLS, from_valid=True)
+
+
+# A batch behind a FREE that fills a stocked queue and one that pushes out of it
+
+
+async def idle_batch_latency(env: Env, base: int) -> int:
+    """Latency of a BATCH of 16 at order 0 on a quiet engine whose order-0
+    queue holds 16 free blocks, every one with a live buddy."""
+    await drain_pool(env)
+    await make_region(env, base, 64, 0)
+    for index in range(QUEUE_DEPTH):
+        env.send(Request(Op.FREE, order=0, page=base + 2 * index + 1), lane(env, index))
+    await quiet_engine(env)
+    ticket = await env.do(Request(Op.BATCH, order=0, count=BATCH_MAX))
+    env.expect(ticket, Status.OK, [base + 2 * index + 1 for index in range(QUEUE_DEPTH)])
+    return ticket.latency
+
+
+@tkv_test()
+async def test_batch_behind_queue_filling_free(dut):
+    """Fifteen free order-0 blocks, all queued, so the order is stocked with
+    one entry to spare. On one stream, FREE P1 inserts a block above them and
+    fills the queue, FREE P2 inserts one below and pushes P1's block out,
+    an ALLOC takes the lowest block, and a BATCH of 16 needs every free
+    block that is left, the pushed one included. Gaps move the ALLOC and the
+    batch against the FREEs' X3 cycles. The batch must not wait inside for
+    the walker: it is checked against the allocation bound and, as the
+    delay of an allocation by a free, against the same batch on a quiet
+    engine."""
+    env = await Env.create(dut, seed=715, budget=400_000, name="batch behind queue filling free")
+    build = env.build
+    bound = free_bound(build.max_order)
+    base = usable_region(env, 64)
+    idle = await idle_batch_latency(env, base)
+    queued = [base + 1 + 4 * index for index in range(QUEUE_DEPTH - 1)]
+    worst_delay = (-1, "")
+    for before_alloc in range(3):
+        for before_batch in range(3):
+            await drain_pool(env)
+            await make_region(env, base, 64, 0)
+            for index, page in enumerate(queued):
+                env.send(Request(Op.FREE, order=0, page=page), lane(env, index))
+            await quiet_engine(env)
+            if env.model.free_blocks(0) != queued or any(env.model.free_count(m) for m in range(1, build.max_order)):
+                env.fail(f"the layout is not the 15 queued order-0 blocks alone: {[env.model.free_count(m) for m in range(build.max_order)]}")
+
+            tickets = [
+                env.send(Request(Op.FREE, order=0, page=base + 62, gap=0), 0),
+                env.send(Request(Op.FREE, order=0, page=base + 2, gap=0), 0),
+                env.send(Request(Op.ALLOC, order=0, gap=before_alloc), 0),
+                env.send(Request(Op.BATCH, order=0, count=BATCH_MAX, gap=before_batch), 0),
+            ]
+            await env.settle()
+            expected = sorted(queued + [base + 2, base + 62])
+            for ticket, pages in zip(tickets, [None, None, expected[:1], expected[1:]]):
+                env.expect(ticket, Status.OK, pages)
+            name = f"gaps {before_alloc} and {before_batch}: {timeline(tickets)}"
+            dut._log.info("%s", name)
+            batch = tickets[-1]
+            for ticket in tickets[:2]:
+                env.measure("free latency", ticket.latency, bound, name)
+            env.measure("alloc delay by free", batch.latency - idle, DELAY_BOUND, f"{name}; {idle} cycles on a quiet engine")
+            if batch.latency - idle > worst_delay[0]:
+                worst_delay = (batch.latency - idle, name)
+    dut._log.info("longest delay of the batch %d cycles over %d on a quiet engine: %s", worst_delay[0], idle, worst_delay[1])
+    await env.free_all()
+    await env.finish()
+
+
+# An allocation among frees that evict from a full queue
+
+
+def _evicting_frees_not_run(build) -> Optional[str]:
+    if build.num_streams < 3:
+        return f"the frees come from other streams than the allocation's, two or more, and NUM_STREAMS is {build.num_streams}"
+    return None
+
+
+@tkv_test(not_run=_evicting_frees_not_run)
+async def test_alloc_among_evicting_frees(dut):
+    """The order-0 queue is full and more blocks sit in the bitmap. Every
+    stream but stream 0 presents two FREEs of even pages below the queue in
+    descending order, whose odd buddies are live, so every one inserts at
+    the head of the full queue and evicts its last entry into the pending
+    buffer of map 0, which turns busy. Stream 0 presents an ALLOC a few
+    cycles into the flood, at order 0 or at order 1 with one free order-1
+    block. Every FREE is checked against the free bound and the ALLOC
+    against the allocation bound."""
+    env = await Env.create(dut, seed=716, budget=600_000, name="alloc among evicting frees")
+    build = env.build
+    bound = free_bound(build.max_order)
+    senders = list(range(1, env.streams))
+    flood = [2 * (31 - index) for index in range(2 * len(senders))]
+    base = usable_region(env, 128)
+    high = [base + 65 + 2 * index for index in range(2 * QUEUE_DEPTH)]
+    worst = (0, "")
+    for order in (0, 1):
+        for offset in range(9):
+            await drain_pool(env)
+            await make_region(env, base, 128, 0)
+            for index, page in enumerate(high):
+                env.send(Request(Op.FREE, order=0, page=page), lane(env, index))
+            if order == 1:
+                for page in (base, base + 1):
+                    env.send(Request(Op.FREE, order=0, page=page), 0)
+            await quiet_engine(env)
+
+            planned = env.cycle + 4
+            frees = []
+            for index, page in enumerate(flood):
+                stream = senders[index % len(senders)]
+                if index < len(senders):
+                    frees.append(await present_at(env, Request(Op.FREE, order=0, page=base + page), stream, planned))
+                else:
+                    frees.append(env.send(Request(Op.FREE, order=0, page=base + page, gap=0), stream))
+            alloc = await present_at(env, Request(Op.ALLOC, order=order), 0, planned + offset)
+            await env.settle()
+            tickets = frees + [alloc]
+            for ticket in tickets:
+                env.expect(ticket, Status.OK)
+            name = f"ALLOC of order {order} {offset} cycles into the flood: {timeline(tickets)}"
+            for ticket in frees:
+                env.measure("free latency", ticket.latency, bound, name)
+                if ticket.latency > worst[0]:
+                    worst = (ticket.latency, name)
+            env.measure("alloc latency", alloc.latency, ALLOC_BOUND, name)
+    dut._log.info("longest free latency %d of %d: %s", worst[0], bound, worst[1])
+    await env.free_all()
+    await env.finish()

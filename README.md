@@ -161,8 +161,9 @@ of the requirements.
 
 The worst batch latencies of the mid, small and chain builds and the listed
 free and delay figures all come from `test_free_behind_spilled_refill`
-(review row W10, see the known issues). Without it the small and chain
-builds' worst free latency is 16 of 16. The edge build has RSP_SLOTS 4 and
+(review row W10). Without it the small and chain builds' worst free latency
+is 16 of 16. The stocked-order limit of the port hold closed row W10 after
+that run and is not in this table yet. The edge build has RSP_SLOTS 4 and
 the narrow build 1, so throughput is judged on the default slots only. The
 xinit, narrow and nopool builds meet every bound they measure.
 
@@ -351,8 +352,8 @@ The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
 The three companion blocks of the requirements are not built, the front end,
 the order table and the order-0 free map have no clean layout, the placed
-design misses 533 MHz, and a batch behind a spilled queue misses its
-latency bound (review row W10). No data corruption or hang is known. What
+design misses 533 MHz, and a FREE queued behind an allocation can still wait
+for a free map's drain (review row X3). No data corruption or hang is known. What
 was run for each figure is named beside it above.
 
 ## Known issues
@@ -367,7 +368,8 @@ Each item gives what is missing or missed and why.
   two attempts. The paths end at a free map's busy-soon flag and the front
   end's idle register. The busy-soon path is cut in this commit's RTL, which
   has not been placed. The full size has not been placed on the reworked RTL
-  (`make synth-placed-default` not run).
+  (`make synth-placed-default` not run). The idle register no longer reads
+  the accepted payload, and that change has not been placed again.
 - Place and route is not complete after two attempts at each open unit. The
   front end and the order table were stopped in the detailed router both
   times, and their global routes met timing (+1.4 and +11.9 ps setup at WC).
@@ -375,27 +377,19 @@ Each item gives what is missing or missed and why.
   path from `i_clear` into the busy-soon flag. This commit's RTL cuts that
   path, and the unit has not been laid out again. The figures are in the
   layout table above.
-- A BATCH of 16 accepted behind a FREE that pushes the last block of a full,
-  stocked queue to the bitmap and a FREE that merges with a queued block of
-  that order waits inside for the walker, because neither the stocked flag
-  nor the claims count the pushed block. It takes 18 to 20 cycles on the
-  small, chain and mid builds (`make test`) and 24 of 20 at 2^20 pages
-  (`make -C dv test-default COCOTB_TEST_FILTER=test_free_behind_spilled_refill`,
-  outside CI), and the FREEs behind it take up to 19 of 16
-  (`test_free_behind_spilled_refill`, listed misses, review row W10). A port limit tried for it cost a free-bound cycle on the
-  chain build, and a further hold on the maps' busy-soon flags that won the
-  cycle back has not been reviewed or run on every build, so neither was
-  taken.
+- A FREE queued behind an allocation can still wait for a free map's drain
+  when FREEs accepted before the allocation evict into that map after the two
+  cycles that its busy-soon flag covers at the allocation's grant (review row
+  X3). Worked by hand, this gives 17 of 16 cycles on the chain build.
+  `test_alloc_among_evicting_frees` sweeps such a flood and measures at most
+  14 of 16 there (`make -C dv test-chain`), so it does not reach that
+  alignment. Closing it needs each map's pending count at the port.
 - One stream alone misses one request every two cycles (2.025 cycles per
-  request in `test_random_mixed` and 2.247 in `test_batch_heavy_throughput`
-  on the small build, up to 2.884 in the one-stream sweep corners), because
+  request in `test_random_mixed` and 2.249 in `test_batch_heavy_throughput`
+  on the small build (`make -C dv test-small`), up to 2.884 in the one-stream
+  sweep corners), because
   the port decides every grant from the payload of the cycle before. These
   are listed misses. Two or more streams meet the bound.
-- In three variants of `test_free_behind_refill_wait` a lone stream's ALLOC
-  after a FREE into a full queue that does not hold every free block is not
-  taken on the repeat that the interface gives, because the FREE's claim
-  counts in acceptance. Leaving it out broke the 4-cycle delay bound (review
-  row W5). This is a listed miss (rows W1 and V4).
 - The top-level ownership proofs are bounded and small (52 and 26 steps at
   4,096 pages), and no block in them reaches a bitmap, the walker or a
   pending buffer, because at most two blocks are free per order.
