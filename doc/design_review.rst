@@ -677,12 +677,19 @@ Findings of the tests
        later loss of a queued block is a pop or a remove that holds a claim,
        the pusher's own claim excepted. Allocations are also held while a
        map from their order up, below the top order, is about to turn busy,
-       which closes the chain-build cycle that the limit alone had cost. The
-       batch waits at the port until the walker has brought the pushed
-       block back and is answered as on a quiet engine. Reviewed as rows X1
-       to X3.
-     - ``test_free_behind_spilled_refill`` on every build, and
-       ``test_batch_behind_queue_filling_free``
+       so that none enters the issue slot just before a drain, as a batch
+       admitted by the room rule did with the limit alone. The batch waits
+       at the port until the walker has brought the pushed block back and
+       is answered as on a quiet engine. The worst free latency of the
+       chain build is now 15 of 16 (``make -C dv test-chain``). Reviewed as
+       rows X1 to X4.
+     - ``test_free_behind_spilled_refill``, in ``make test`` on the small,
+       mid and chain builds and run filtered on the default, edge, narrow
+       and xinit builds: the batch is answered after 5 cycles (8 on mid and
+       xinit), 0 cycles over the quiet layout (3 on mid and xinit), and the
+       FREEs behind it take 6 cycles (10 on mid and xinit). The nopool build
+       has no free page for it.
+       ``test_batch_behind_queue_filling_free`` covers the same rule
    * - W11
      - Software moves reserved range 0 while a REINIT build runs. It writes
        CTRL.REINIT, then RSV_BASE_0 and RSV_COUNT_0. The initializer took
@@ -728,8 +735,10 @@ Sixth review
      - As built the case does not fail, because the issue unit's
        ``o_stocked`` is low in every cycle with a merged insert at its order,
        so ``stocked_r`` is low in the cycle after that X3 and the order
-       cannot read as open there. The headroom now counts a FREE through its
-       X3 anyway, so the rule does not rest on that timing.
+       cannot read as open there. The assertion ``stocked_is_exact``
+       compares the flag with the queue against the count after the cycle's
+       changes in every simulation. The headroom now counts a FREE through
+       its X3 anyway, so the rule does not rest on that timing.
      - ``test_batch_behind_queue_filling_free`` (the sequence with gaps of 0
        to 2 cycles before the ALLOC and before the batch)
    * - X2
@@ -758,7 +767,11 @@ Sixth review
        count at the port, next to the evictions that FREEs in flight can
        still cause, which belongs to a change of the free map. The case is
        measured by a directed test, which sweeps the ALLOC over the first
-       nine cycles of such a flood at orders 0 and 1.
+       nine cycles of such a flood at orders 0 and 1. Its worst FREE takes
+       14 of 16 cycles on the chain build, 11 of 28 on the mid build, 9 of
+       22 on the edge build and 14 of 28 at 2^20 pages, so the sweep does
+       not reach the hand-worked
+       alignment, and the case stays open in the README's known issues.
      - ``test_alloc_among_evicting_frees``
    * - X4
      - After a reset the headroom register read 0, which counts a stocked

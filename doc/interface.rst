@@ -146,11 +146,10 @@ an acceptance when any next request could go ahead, that is when every order
 has 16 spare entries after the request just accepted or is stocked with room
 for any request, no free map or order table is busy, no free map below the
 top order is about to become busy, and the stream still has a free response
-slot after that request. For example, a FREE of order 0
-into a full order-0 queue with more free blocks in the bitmap leaves 15 spare
-entries there, so the stream gets no repeat. The request accepted on a repeat
-is followed by a gap of one cycle. A lone stream is never held for another
-stream.
+slot after that request. For example, a FREE of order 0 into a full order-0
+queue with more free blocks in the bitmap leaves 15 spare entries there, so
+the stream gets no repeat. The request accepted on a repeat is followed by a
+gap of one cycle. A lone stream is never held for another stream.
 
 A request that holds the allocation turn (it is the first ALLOC or BATCH from
 the turn pointer) is accepted at most ``H`` cycles after it takes the turn,
