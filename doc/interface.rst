@@ -140,7 +140,7 @@ requests accepted before it, which covers its own response slots and the
 claims of those requests. The sum runs over the orders ``e`` at which it
 waits, at most the orders from its own up, each counted once. ``W_e`` is
 ``R``, the refill time of 16 blocks at that order for the pool's layout
-(the microarchitecture, section "Refill stage in the free map"), when it waits for a refill there,
+(the microarchitecture, section "Refill time"), when it waits for a refill there,
 and 16 when it waits for the free map of that order to drain. With one free
 block in every leaf word, or up to 16 in one word, ``R = 16 + S + 5``, where
 ``S`` is the number of summary levels above the order-0 leaf of
