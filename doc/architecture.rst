@@ -374,11 +374,11 @@ order is admitted one block short, waits inside for the walker and can miss its
 latency bound, and the FREEs behind it wait with it (open review row W10).
 
 The claim of a FREE in acceptance counts in the repeat test, although the FREE
-takes a queued block only when its buddy is free and queued. With a full queue
-the repeat after such a FREE is therefore refused where the interface would
-give it (review row W1). Leaving the claim out gave the repeat, but a merging
-FREE then delayed a batch taken on the repeat by more than 4 cycles (review row
-W5).
+takes a queued block only when its buddy is free and queued. Without it a
+merging FREE could take a queued block from a batch accepted on the repeat and
+delay it by more than 4 cycles (review row W5). With a full queue the repeat
+after such a FREE is therefore refused where the interface would give it
+(review row W1).
 
 Response slots (``tkv_rsp_slots``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1048,9 +1048,7 @@ confirmation never comes in a cycle with a new operation, so a start does not
 wait for the cancel compare. At the top order (``EXEC_WITH_OPS``) it may, and
 the cancel compare masks the due entry.
 
-``o_high`` is the fill level after this cycle's changes above three, and
-``o_high_soon`` the same level plus the updates that the map counts, less one
-for an entry proposed in the cycle before, against the same threshold.
+``o_high`` and ``o_high_soon`` are the two compares of "Flow control" above.
 
 Bitmap levels and refill walker (``tkv_free_levels``, ``tkv_refill_walker``)
 ----------------------------------------------------------------------------
@@ -1610,8 +1608,8 @@ the order table and the issue unit. ``g_map[m].init_valid_r`` is
 ``o_blk.valid`` with ``o_blk.order == m``, and ``g_map[m].init_block_r`` the
 low ``log2(NUM_PAGES) - m`` bits of the block. A map's update port takes the
 block copy in place of the coalescing engine's update whenever ``init_valid_r``
-is set. The issue unit registers ``o_blk`` at its own input, so the map and the
-count see the block in the same cycle.
+is set. The issue unit registers ``o_blk`` at its own input, so a map's insert
+and the count change of the block fall in the same cycle.
 
 Busy and idle flags
 ~~~~~~~~~~~~~~~~~~~
