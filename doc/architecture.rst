@@ -343,20 +343,18 @@ turn is at stream 0.
 =====  ========================================================================
 Cycle  What happens
 =====  ========================================================================
-10     Both valid, neither known, and two streams valid, so no lone grant.
-       ``dec_r`` loads both decodes
-11     Both known. Stream 0 owns the turn, needs 1 against 2 spare and is not
-       held, and the free is not held either. Round robin grants stream 0
-12     Stream 0 accepted, ``acc_claim[0]`` is 1. The free is granted
-13     Free accepted, claiming one entry at orders 0 to MAX_ORDER-2.
-       ``spare_r[0]`` counts the ALLOC's claim, and stream 0 presents a BATCH
-       of 2 at order 0
+10     Two streams valid, so no lone grant. ``dec_r`` loads both decodes
+11     Both known. Stream 0 owns the turn and needs 1 of 2 spare, the free is
+       not held, and round robin grants stream 0
+12     Stream 0 accepted with ``acc_claim[0]`` 1. The free is granted
+13     Free accepted, claiming one entry at orders 0 to MAX_ORDER-2. Stream 0
+       presents a BATCH of 2 at order 0
 14     Batch known. Spare is 2 - 1 - 1 = 0, so it is short at order 0, owns the
-       turn and sets bit 0 of ``o_short``. A FREE of order 0 that stream 1
+       turn and sets ``o_short`` bit 0. A FREE of order 0 that stream 1
        presents now is held by ``wait_r`` from cycle 15
 later  The ALLOC fires and its claim leaves two cycles later, the free passes
-       X3, the walker refills, and the batch is granted in the first cycle in
-       which ``spare_r`` shows 2
+       X3, the walker refills, and the batch is granted once ``spare_r``
+       shows 2
 =====  ========================================================================
 
 Every cycle that the registered decisions add lies before acceptance, so the
@@ -1404,22 +1402,12 @@ cycle more than a macro has words, and ``o_busy`` covers that cycle. This is
 the extra cycle of ``C`` from 2^18 pages on in ``interface.rst``.
 
 Here is a probe at 2^20 pages. The free of page 0xB1234 at order 0 probes its
-buddy, page 0xB1235, in leaf word 11,336 (bit 53). That word is address 72 of
-macro 88, which is row 8 of group 5. The free fires in cycle 11 and its early
-read is presented in cycle 10.
-
-=====  =======================================  ==============================
-Cycle  Order-0 leaf                             Free map
-=====  =======================================  ==============================
-10     Address 72 and row 8 into group 5's      Early read of the free that
-       register                                 fires in 11
-11     Macro 88 reads address 72
-12     Its output into group 5's data           Probe of block 0xB1235, queue,
-       register. A write of word 11,336 in      staging and pending lookups
-       this cycle loads the forward register
-13     Group 5's word, or the forward word, to  ``o_probe_free`` from bit 53
-       ``o_rd_data``
-=====  =======================================  ==============================
+buddy, page 0xB1235, in leaf word 11,336 (bit 53), which is address 72 of macro
+88, row 8 of group 5. The free's early read in cycle 10 loads address 72 and
+row 8 into group 5's register, macro 88 reads in cycle 11, its output enters
+group 5's data register in cycle 12 (the probe's nominal cycle, in which a
+write of word 11,336 would load the forward register instead), and in cycle 13
+the word reaches the map, which answers from bit 53.
 
 Initializer (``tkv_init``)
 --------------------------
