@@ -249,10 +249,9 @@ and the turn is kept the same way.
 Lone grants
 ~~~~~~~~~~~
 
-A request that rises while another stream is valid is decoded in the cycle it
-appears and granted at the earliest in the next, so it is accepted two cycles
-after its valid rises. Two grants keep a lone stream faster, and both need
-every other ``i_req_valid`` low, so no waiting stream is passed.
+A request that rises while another stream is valid is accepted two cycles after
+its valid rises at the earliest. Two grants keep a lone stream faster, and both
+need every other ``i_req_valid`` low, so no waiting stream is passed.
 
 *Fresh grant.* A stream that is valid, not known and alone is granted in the
 cycle its valid rises when its slot and the queue room allow it, no map from
@@ -333,29 +332,16 @@ counts the request in acceptance and a repeat is given only with room for it.
 That is seven, so the order table is built with ``MARK_RESERVE`` 7 (review row
 U5).
 
-Example
-~~~~~~~
-
-Stream 0 presents an ALLOC of order 0 in cycle 10 and stream 1 a FREE of order
-0 in the same cycle. Order 0 has 2 spare entries and is not stocked, and the
-turn is at stream 0.
-
-=====  ========================================================================
-Cycle  What happens
-=====  ========================================================================
-10     Two streams valid, so no lone grant. ``dec_r`` loads both decodes
-11     Both known. Stream 0 owns the turn and needs 1 of 2 spare, the free is
-       not held, and round robin grants stream 0
-12     Stream 0 accepted with ``acc_claim[0]`` 1. The free is granted
-13     Free accepted, claiming one entry at orders 0 to MAX_ORDER-2. Stream 0
-       presents a BATCH of 2 at order 0
-14     Batch known. Spare is 2 - 1 - 1 = 0, so it is short at order 0, owns the
-       turn and sets ``o_short`` bit 0. A FREE of order 0 that stream 1
-       presents now is held by ``wait_r`` from cycle 15
-later  The ALLOC fires and its claim leaves two cycles later, the free passes
-       X3, the walker refills, and the batch is granted once ``spare_r``
-       shows 2
-=====  ========================================================================
+For example, stream 0 presents an ALLOC of order 0 and stream 1 a FREE of order
+0 in cycle 10, order 0 has 2 spare entries and is not stocked, and the turn is
+at stream 0. Both are decoded in 10 and known in 11, where stream 0 owns the
+turn and is granted. It is accepted in 12, while the FREE is granted, and the
+FREE is accepted in 13 with a claim of one entry at every order it probes. A
+BATCH of 2 that stream 0 presents in 13 is known in 14, sees a spare of 2 - 1 -
+1 = 0 at order 0, is short there, and sets bit 0 of ``o_short`` and ``wait_r``,
+so a FREE of order 0 that stream 1 presents in 14 is held from 15. The batch is
+granted in the first cycle in which ``spare_r`` shows 2 again, after the
+ALLOC's take, the FREE's X3 and the walker's refill.
 
 Every cycle that the registered decisions add lies before acceptance, so the
 front end adds nothing to the latency bounds. A freed response slot is used one
@@ -434,18 +420,16 @@ nothing that a plan computes feeds a count register. Both planners fold in the
 merge in X3 and the allocation in X1, and the lookahead planner also the slot's
 allocation, which fires as the head moves in.
 
-A planner reads a count only up to 17, one above a batch. It sees every order
-at one of three levels, for a merge change of -1, 0 and +1, and the merge bits
-only select among them, so no adder follows ``i_merge``. The levels are
-registers: ``level_*_r`` for an order that the allocation in X1 leaves alone,
-and ``fire_*_r``, loaded a cycle early with the slot's change whether or not
-the slot fires, where ``alloc_hit_r[m]`` says that the allocation in X1 changes
-order ``m``. Each bit of ``alloc_hit_r`` drives only its own order, so the fire
-decision is not on the loads of the levels. The lookahead planner also adds the
-slot's change of this cycle at the orders that the slot's plan reads.
-``small_r`` is the count saturated at 65, which after the takes of the
-allocations in X1 and in the slot is still exact up to 33, the most that a
-planner or the wide capacity below reads.
+A planner reads a count only up to 17, one above a batch, and sees every order
+at one of three registered levels, for a merge change of -1, 0 and +1, so the
+merge bits only select and no adder follows ``i_merge``. ``level_*_r`` serve an
+order that the allocation in X1 leaves alone, and ``fire_*_r``, loaded a cycle
+early with the slot's change whether or not the slot fires, an order where
+``alloc_hit_r[m]`` is set. Each bit of ``alloc_hit_r`` drives only its own
+order, so the fire decision is not on the loads of the levels. The lookahead
+planner also adds the slot's change of this cycle at the orders that the slot's
+plan reads. ``small_r`` is the count saturated at 65, still exact up to 33
+after the takes of the allocations in X1 and in the slot.
 
 ``cap_r`` holds the capacity after every change up to the cycle before,
 including the allocation that fired there and is in X1 now, but not the merge
@@ -939,26 +923,16 @@ queue one per cycle whatever the traffic, except in cycles where an update
 lands in the queue or the staging.
 
 Here an early read meets a walker take and a pending write on one word ``w``. A
-take of ``w`` is proposed in ``p-1``, free F reads ``w`` early in ``p`` and
+take of ``w`` is proposed in ``p-1``. Free F reads ``w`` early in ``p`` and
 fires in ``p+1``, and in ``p`` an older free's X3 insert evicts a block of
-``w`` into the pending buffer (entry ``e``).
-
-=====  ======================================================================
-Cycle  Map
-=====  ======================================================================
-p-1    Take of ``w`` proposed, pending buffer empty, no read or probe
-p      F's early read has the port. ``e`` enters the pending buffer
-p+1    The take's nominal cycle. The pending buffer is not empty, so the take
-       is dropped and the walker starts again from the top. ``e`` is
-       proposed
-p+2    F's probe reads ``w`` as it is after the writes of ``p+2`` and finds
-       ``e`` in the pending buffer
-p+3    ``e``'s nominal cycle. No probe in ``p+3`` or ``p+1`` and no update,
-       so it starts
-p+4    ``e`` is written. F's update of ``w`` arrives, and the word kept from
-       F's probe is corrected by ``e``'s write
-p+5    F's update is written from the kept word
-=====  ======================================================================
+``w`` into the pending buffer as entry ``e``. In ``p+1``, the take's nominal
+cycle, the pending buffer is not empty, so the take is dropped and the walker
+starts again from the top, while ``e`` is proposed. In ``p+2`` F's probe reads
+``w`` as it is after the writes of ``p+2`` and finds ``e`` in the pending
+buffer. ``e`` starts in its nominal cycle ``p+3``, which has no probe, nor has
+``p+1``, and no update, and is written in ``p+4``. F's update of ``w`` arrives
+in ``p+4``, the word kept from F's probe is corrected by ``e``'s write, and F's
+update is written from it in ``p+5``.
 
 Probe answers
 ~~~~~~~~~~~~~
@@ -974,15 +948,13 @@ C's probe meets A's update in its own cycle and sees it, while B's update
 arrives one cycle after C's probe, and the coalescing engine patches C's answer
 for it (review row R2).
 
-The map checks with assertions the rules that it relies on: a pop or tail never
-comes with an update and a probe never with a pop or tail, a tail comes only
-with a pop that empties the map, an insert is of a block that is not free and a
-remove of one that is, nothing arrives during a clear, and a probe in ``c``
-follows an early read in ``c-2`` of the same page and order
-(``a_probe_after_ahead``). An early read may come without a probe, and the top
-order reads no early word and is never probed (``a_top_not_probed``). An update
-whose word was not probed two cycles earlier is still correct, but it waits in
-the pending buffer.
+The map asserts the rules it relies on: a pop or tail never comes with an
+update and a probe never with a pop or tail, a tail comes only with a pop that
+empties the map, an insert is of a block that is not free and a remove of one
+that is, nothing arrives during a clear, and a probe in ``c`` follows an early
+read in ``c-2`` of the same page and order (``a_probe_after_ahead``). An early
+read may come without a probe, and the top order is never probed
+(``a_top_not_probed``).
 
 Flow control
 ~~~~~~~~~~~~
@@ -1104,24 +1076,12 @@ points at the lowest block. The map also drops the walker when the view is
 full, when the staging goes back to the bitmap, and when everything outside the
 queue is the refill block. A dropped take costs cycles only.
 
-==================  ==========================================================
-Walker port         Meaning
-==================  ==========================================================
-``i_quiet``         No clear in progress. Low forces the walker idle
-``i_start_ok``      A new walk may read the top word
-``i_take_ok``       The leaf port may take ``o_take_word`` in this cycle
-``i_drop``          Give up the held words and go idle
-``i_insert_*``      A block went into the bitmap in that leaf word in the
-                    cycle before
-``o_rd_*``          Read a summary word of a level, data in the next cycle
-``i_rd_grant``      The read of this cycle was accepted
-``o_take*``         Propose the take of a leaf word in this cycle
-``o_idle``          No walk in progress
-==================  ==========================================================
-
-The walker's assertions check that takes and reads ascend within a walk, that
-no held bit lies at or below its path, that no take is above an insert since
-the start, and that a read beside a take is at level 1.
+The map drives the walker with ``i_start_ok``, ``i_take_ok`` and ``i_drop``,
+grants its summary reads (``i_rd_grant``) and passes it the bitmap inserts of
+the cycle before (``i_insert_*``), and the walker proposes takes on ``o_take``.
+Its assertions check that takes and reads ascend within a walk, that no held
+bit lies at or below its path, that no take is above an insert since the start,
+and that a read beside a take is at level 1.
 
 Refill time
 ~~~~~~~~~~~
@@ -1146,25 +1106,18 @@ one order and waits in the mark buffer until its bits are written. A passed
 check clears the bit of its own block, so a free is judged against the table
 before it changes anything, and two frees of one block can never both pass.
 
-==================  =======  =================================================
-Port                Stage    Meaning
-==================  =======  =================================================
-``i_ahead``         IS-1     Early read of the free that fires in the next
-                             cycle. The table reads the page's word at every
-                             order the page is aligned to
-``i_check``         X1       Check and clear ``page`` at ``order``
-``o_check_status``  X2       OK, WRONG_ORDER or NOT_ALLOCATED
-``i_mark``          X2       Blocks of one allocation, all of one order, with
-                             a mask
-``i_clear``         any      Empty the mark buffer and the drain stages and
-                             clear every table
-``o_busy``          any      Registered. A clear runs, or more than two mark
-                             buffer entries will be in use. ``MARK_RESERVE``
-                             marks from a cycle in which it is low always fit
-``o_idle``          any      Registered, one cycle late. Mark buffer and drain
-                             stages empty, no check pending, and every table
-                             RAM reports ``o_empty``
-==================  =======  =================================================
+==================  =====  ===================================================
+Port                Stage  Meaning
+==================  =====  ===================================================
+``i_ahead``         IS-1   Early read, of the page's word at every aligned order
+``i_check``         X1     Check and clear ``page`` at ``order``
+``o_check_status``  X2     OK, WRONG_ORDER or NOT_ALLOCATED
+``i_mark``          X2     Blocks of one allocation at one order, with a mask
+``i_clear``         any    Empty the mark buffer and stages, clear every table
+``o_busy``          any    Registered, a clear or more than two entries in use
+``o_idle``          any    Registered, one cycle late. Nothing buffered, staged
+                           or pending, and every table RAM reports ``o_empty``
+==================  =====  ===================================================
 
 Checks
 ~~~~~~
@@ -1288,12 +1241,11 @@ Port            Meaning
 ``i_wr_*``      Write a whole word
 ==============  ==========================================================
 
-``o_rd_data`` is defined only in the cycle in which a read returns. A
-``LEAD`` 2 read still in flight when a clear starts is dropped before it
-reaches the array, and its unit ignores the word because it is quiet during the
-clear. Nothing relies on initial contents, because the initializer clears every
-RAM after reset. A flop array can also take a second write port
-(``WR_PORTS`` 2), where the higher port wins, but no unit uses it.
+``o_rd_data`` is defined only in the cycle in which a read returns. A read
+still in flight when a clear starts is dropped before it reaches the array, and
+nothing relies on initial contents, because the initializer clears every RAM
+after reset. A flop array can take a second write port (``WR_PORTS`` 2), but no
+unit uses it.
 
 Array mapping
 ~~~~~~~~~~~~~
@@ -1323,12 +1275,11 @@ cycle. Neither mapping can overflow, so ``o_busy`` only shows a clear.
 
 The thresholds come from the platform's Liberty areas and LEF sizes, with the
 2 um halo that the flow places around every macro. ``fakeregfile_128x64`` is
-the smallest 64-bit macro per bit (0.057 um2 with its halo) and has two ports,
-so the single-port ``fakeram`` macros are not used. A flop bit costs about
-0.55 um2 with its multiplexers, which puts eight words of flops between one
-``fakeregfile_64x64`` without and with its halo. Sixteen ``fakeregfile_128x64``
-with their halos cover a square of about 86 um, which a one-cycle select
-crosses easily, so grouping starts above 16 macros.
+the smallest 64-bit macro per bit and has two ports, so no single-port
+``fakeram`` is used. Eight words of flops, at about 0.55 um2 a bit with their
+multiplexers, fall between one ``fakeregfile_64x64`` without and with its halo,
+and sixteen ``fakeregfile_128x64`` with halos cover a square of about 86 um,
+which a one-cycle select crosses easily.
 
 The free map of order ``m`` has a leaf of ``(NUM_PAGES >> m) / 64`` words (at
 least one), and the order table of order ``m`` has the same size. At 2^14 pages
@@ -1377,18 +1328,11 @@ always runs with ``LEAD`` 2. The placed timing runs stand each group in a
 column of its own (``syn/macro_place.tcl``), with the free maps at the left
 core edge and the order table at the right.
 
-=================  ============================================================
-Cycle              Grouped grid, read presented in ``t``
-=================  ============================================================
-``t``              Address and enable into the address register of the
-                   addressed group, word address into the forward chain
-``t+1``            The group's register drives its macros, which read at the
-                   end of the cycle
-``t+2`` (nominal)  16-to-1 select of the macro outputs into the group's data
-                   register
-``t+3``            Group select, then the forward word if a write hit, to
-                   ``o_rd_data``
-=================  ============================================================
+A read presented in ``t`` loads the address register of its group, with its
+word address entering the forward chain. In ``t+1`` that register drives the
+group's macros, in ``t+2``, the nominal cycle, a 16-to-1 select of their
+outputs loads the group's data register, and in ``t+3`` the group select, or
+the forward word if a write hit, drives ``o_rd_data``.
 
 Writes go through one central register of address, data and enable, and reach
 the macros one cycle after they are presented. A read presented in ``t``
@@ -1576,15 +1520,14 @@ with ``syn/check_copies.py`` before it simulates it: every copy must be a flop
 of its own, the D pin of ``rst_in_r`` must be ``i_rst_n`` and that of every
 reset copy ``rst_in_r``.
 
-RTL simulation starts the reset pipeline low (declaration initial values, under
-``ifndef SYNTHESIS`` only), because the concurrent assertions of every unit are
-disabled by the unit's own copy, and from a random initial state they would
-otherwise run on random state in the two edges before the held-low input
-arrives. The logic does not depend on it. The gate-level run has no initial
-values and covers those two edges from X. There every control output is known
-from the third cycle after the first edge with ``i_rst_n`` low, because every
-control flop sees a known reset term at E+2 and the ASAP7 gates pass a 0 on an
-AND input through an unknown other input.
+RTL simulation starts the reset pipeline low (initial values under
+``ifndef SYNTHESIS`` only), because every unit's assertions are disabled by its
+own copy and would otherwise run on random state in the two edges before the
+held-low input arrives. The logic does not depend on it. The gate-level run has
+no initial values, and there every control output is known from the third cycle
+after the first low edge, because every control flop sees a known reset term at
+E+2 and the ASAP7 gates pass a 0 on an AND input through an unknown other
+input.
 
 Clear and block copies
 ~~~~~~~~~~~~~~~~~~~~~~
