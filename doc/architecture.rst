@@ -381,8 +381,8 @@ The front end's ``o_idle`` is loaded with the idle state of the next cycle (an
 empty issue queue and no slot taken and not yet written), so STATUS.IDLE reads
 it without a lag.
 
-Issue queue and issue slot (``tkv_issue``)
-------------------------------------------
+Issue queue and issue slot (``tkv_issue``, ``tkv_issue_count``)
+---------------------------------------------------------------
 
 The issue unit holds the exact free count of every order and the capacity of
 every order in its own blocks, saturated at 16. The head of the issue queue
@@ -390,7 +390,10 @@ moves into a one-entry issue slot, and every operation fires from the slot, at
 most one per cycle and in queue order. Planning and firing are two stages
 because together they do not fit in one cycle: the plan on counts corrected by
 the merge of the same cycle, followed by the queue, free and busy tests, would
-sit in front of ``o_op_pop``.
+sit in front of ``o_op_pop``. ``tkv_issue`` holds the slot, the frees in X1 to
+X3, the allocation in X1, the wait decisions, the early read with its copies
+and the walker bubble. Its count unit ``tkv_issue_count`` (instance
+``u_count``) holds everything that follows the free counts.
 
 Planning and the slot
 ~~~~~~~~~~~~~~~~~~~~~
@@ -419,6 +422,37 @@ from its X1 registers and the merge from the coalescing engine's X3, and
 nothing that a plan computes feeds a count register. Both planners fold in the
 merge in X3 and the allocation in X1, and the lookahead planner also the slot's
 allocation, which fires as the head moves in.
+
+The count unit holds the exact counts, the levels that the planners read, the
+saturated and wide capacities, the capacity raise of the merge in X3, and the
+``o_room`` and ``o_stocked`` flags of the port hold. Because the counts change
+only from registers, and the slot only selects between levels loaded with and
+without its own change, every signal that crosses the boundary is a register of
+``tkv_issue`` or a planner input. The signed count change of one order is the
+package type ``count_delta_t``.
+
+===================  ===  =====================================================
+Count unit port      Dir  Contents
+===================  ===  =====================================================
+``i_init_*``         in   The initializer's block of the cycle before
+``i_merge``          in   Merge of the free in X3
+``i_fired_*``        in   The allocation in X1: the orders it changes
+                          (``alloc_hit_r``), its count change, takes and tails
+``i_slot_*``         in   The allocation in the slot: it waits, it fires
+                          (``alloc_go``), the orders it reads, its count change
+``i_queue_count``    in   Queue entries of every map
+``o_count``          out  ``count_r`` (``o_free_count``), and ``o_count_next``
+                          after this cycle's changes, for the assertions
+``o_refresh_count``  out  Planner inputs, with ``o_look_count``, ``o_plan_cap``
+                          and ``o_big`` (``big_r``)
+``o_room``           out  The port hold's ``o_room`` and ``o_stocked``
+===================  ===  =====================================================
+
+``count_never_wraps``, ``count_within_pool`` and ``stocked_is_exact`` sit in
+the count unit beside the logic that they check. The assertions that compare a
+planner input or a fired plan with the exact counts stay in ``tkv_issue``,
+because the cycle in which each must hold is a property of the slot, and they
+read the counts through ``o_count_next``.
 
 A planner reads a count only up to 17, one above a batch, and sees every order
 at one of three registered levels, for a merge change of -1, 0 and +1, so the
