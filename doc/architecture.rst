@@ -632,10 +632,14 @@ If the fifth read is decided in ``d``, it reaches the maps in ``d+1`` and its
 free fires in ``d+2`` and probes in ``d+3``. A take proposed in ``d+4`` then
 sees no read and no probe, and in its nominal cycle ``d+6`` no probe and no
 update, so it is confirmed. A map that a held allocation waits for thus gets a
-take cycle in every eight. The front end's hold keeps frees that probe such a
-map out of the engine, so only the few frees already past the port can starve
-it, and the bubble is a backup of the hold that no test has started (review row
-W4).
+take cycle in every eight. The front end's hold keeps new frees that probe such
+a map out of the engine, but frees already past the port can still make more
+than one starving read in one wait, so the bubble stays as a backup of the hold
+(review row W4). No top-level test starts it. The issue unit's testbench
+(``dv/unit/issue``) puts ``tkv_issue`` behind a four-entry issue queue, feeds
+it only frees whose checks fail, so that no count changes, and checks every
+decision against a model of the rule. With one hungry map and order-0 frees
+back to back, the reads run five in every eight decisions.
 
 What the front end sees
 ~~~~~~~~~~~~~~~~~~~~~~~
