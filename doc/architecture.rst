@@ -1205,8 +1205,9 @@ cycle (``a_stage_two_unseen``). A block proposed in the check's own cycle is
 still found in its entry, one proposed one cycle earlier in the first drain
 stage, and one proposed three or more cycles earlier in the RAM, whose nominal
 read sees the drain write of that cycle. A block is thus in exactly one of the
-three places at every check. Checks and the drain race in three ways, all
-resolved in the cycle of the event (review row T1):
+three places at every check, and a check that finds it in the RAM clears the
+RAM bit. Checks and the drain race in three ways, all resolved in the cycle of
+the event (review row T1):
 
 - A passed check takes its block out of the entry or drain stage in which it
   finds it, in its own cycle, so a second free of the same block in the next
@@ -1216,9 +1217,7 @@ resolved in the cycle of the event (review row T1):
   drain never writes a freed block back. The check had its early read two
   cycles before, so this costs a lone free one cycle of the drain and
   back-to-back frees nothing.
-- A block proposed three cycles before a check is found only in the RAM, where
-  the forwarding already shows the drain's write, and the check clears the RAM
-  bit.
+
 
 ``a_hit_not_in_ram`` and ``a_drain_not_in_ram`` check that no block is in the
 mark buffer or a drain stage and set in its table at once. They compare the RAM
