@@ -290,6 +290,17 @@ slot, the fired allocation and the frees in X1 to X3 are (``a_claim_empty``).
 ``CLAIM_W`` covers four queued batches, one in the slot, one fired, one in
 acceptance and three frees (7 * 16 + 3 = 115, seven bits).
 
+For example, stream 0 presents an ALLOC of order 0 and stream 1 a FREE of order
+0 in cycle 10, order 0 has 2 spare entries and is not stocked, and the turn is
+at stream 0. Both are decoded in 10 and known in 11, where stream 0 owns the
+turn and is granted. It is accepted in 12, while the FREE is granted, and the
+FREE is accepted in 13 with a claim of one entry at every order it probes. A
+BATCH of 2 that stream 0 presents in 13 is known in 14, sees a spare of
+``2 - 1 - 1 = 0`` at order 0, is short there, and sets bit 0 of ``o_short`` and
+``wait_r``, so a FREE of order 0 that stream 1 presents in 14 is held from 15.
+The batch is granted in the first cycle in which ``spare_r`` shows 2 again,
+after the ALLOC's take, the FREE's X3 and the walker's refill.
+
 Every input of the hold is at most one cycle old, and a stale input may only
 hold a request longer. ``spare_r`` is never above the true spare, because room
 falls only by the takes of allocations and by buddy removes in X3, and both
@@ -331,17 +342,6 @@ the issue queue, in acceptance or granted in ``t``, because the queue-room rule
 counts the request in acceptance and a repeat is given only with room for it.
 That is seven, so the order table is built with ``MARK_RESERVE`` 7 (review row
 U5).
-
-For example, stream 0 presents an ALLOC of order 0 and stream 1 a FREE of order
-0 in cycle 10, order 0 has 2 spare entries and is not stocked, and the turn is
-at stream 0. Both are decoded in 10 and known in 11, where stream 0 owns the
-turn and is granted. It is accepted in 12, while the FREE is granted, and the
-FREE is accepted in 13 with a claim of one entry at every order it probes. A
-BATCH of 2 that stream 0 presents in 13 is known in 14, sees a spare of 2 - 1 -
-1 = 0 at order 0, is short there, and sets bit 0 of ``o_short`` and ``wait_r``,
-so a FREE of order 0 that stream 1 presents in 14 is held from 15. The batch is
-granted in the first cycle in which ``spare_r`` shows 2 again, after the
-ALLOC's take, the FREE's X3 and the walker's refill.
 
 Every cycle that the registered decisions add lies before acceptance, so the
 front end adds nothing to the latency bounds. A freed response slot is used one
