@@ -810,8 +810,8 @@ The order table answers in X2, and ``merge_t`` leaves straight from the X3
 registers. If either moved a cycle later, the free budget would lose that cycle
 and rule 1 would hold allocations that much longer.
 
-Free map and its queue (``tkv_free_map``, ``tkv_free_queue``)
--------------------------------------------------------------
+Free map and its queue (``tkv_free_map``, ``tkv_free_queue``, ``tkv_free_probe``)
+---------------------------------------------------------------------------------
 
 There is one free map per order. Every free block of the order is in exactly
 one place: the sorted queue of up to 16 entries (``tkv_free_queue``), the
@@ -835,7 +835,7 @@ Port               Stage  Meaning
 ``o_probe_free``   X2     The probed block is free
 ``i_upd``          X3     Insert or remove one block, from the coalescing
                           engine or the initializer
-``i_clear``        any    Clear the levels, queue, staging and pending buffer
+``i_clear``        any    Clear everything, acted on one cycle later
 ``o_busy``         any    Registered, see "Flow control"
 ``o_busy_soon``    any    Registered, ``o_busy`` stays low for two cycles
 ``o_refill``       any    The refill register is appended in this cycle
@@ -917,14 +917,14 @@ Bitmap writes
 ~~~~~~~~~~~~~
 
 Every update of the coalescing engine is in the word that the same free probed
-two cycles earlier. The map keeps that word (``cache_data_r``), corrected by
-every write to it since the read, and writes the update into it directly in the
-next cycle without a second read. Two updates to one word in consecutive cycles
-chain through the same correction. Any other bit operation (an evicted queue
-entry, an insert at the top order, an insert from the initializer) waits in the
-pending buffer for a read-modify-write. An evicted block that waits there is
-still free state: a probe finds it, and a remove of it cancels the pending
-insert.
+two cycles earlier. The map keeps that word (``u_probe.cache_data_r``),
+corrected by every write to it since the read, and writes the update into it
+directly in the next cycle without a second read. Two updates to one word in
+consecutive cycles chain through the same correction. Any other bit operation
+(an evicted queue entry, an insert at the top order, an insert from the
+initializer) waits in the pending buffer for a read-modify-write. An evicted
+block that waits there is still free state: a probe finds it, and a remove of
+it cancels the pending insert.
 
 The leaf has one write port, used in this order of priority: the zeroing of a
 loaded take, a read-modify-write or direct write, and a write-back of the
@@ -978,13 +978,17 @@ Probe answers
 A probe presented in cycle ``c`` answers in ``c+1`` whether the block is free
 once every micro-op presented up to and including cycle ``c`` has been applied,
 including an ``i_upd`` of cycle ``c`` for the probed block or another block of
-its word. The answer combines the queue, the refill register, the staging, the
-word being loaded, the pending buffer and the direct write in flight with the
-leaf word read for the probe, and the update of cycle ``c`` overrides it when
-it is for the same block. So for frees A, B and C fired in consecutive cycles,
-C's probe meets A's update in its own cycle and sees it, while B's update
-arrives one cycle after C's probe, and the coalescing engine patches C's answer
-for it (review row R2).
+its word. The answer is formed in ``tkv_free_probe``. In the probe cycle it
+checks the queue, the refill register, the staging, the word that a take is
+loading, the pending buffer and the direct write, and registers the result. In
+the next cycle it answers with the leaf word of the free's early read, and the
+update of cycle ``c`` overrides the answer when it is for the same block. The
+word stays in the submodule's one-word cache for the free's update, and the
+submodule also gives the two cache hits that the pending buffer takes and the
+cached word, corrected by the leaf write of the cycle, for the direct write. So
+for frees A, B and C fired in consecutive cycles, C's probe meets A's update in
+its own cycle and sees it, while B's update arrives one cycle after C's probe,
+and the coalescing engine patches C's answer for it (review row R2).
 
 The map asserts the rules it relies on: a pop or tail never comes with an
 update and a probe never with a pop or tail, a tail comes only with a pop that
@@ -993,6 +997,21 @@ that is, nothing arrives during a clear, and a probe in ``c`` follows an early
 read in ``c-2`` of the same page and order (``a_probe_after_ahead``). An early
 read may come without a probe, and the top order is never probed
 (``a_top_not_probed``).
+
+Clear
+~~~~~
+
+Every map registers its ``i_clear`` port into ``clear_r`` and acts on the clear
+one cycle later. ``quiet`` is ``!clear_r && !clearing_r``, and the clear of the
+leaf, the summary levels, the queue and the rest count all come from
+``clear_r``, so the port drives one flop and its input delay reaches neither
+the placement, nor the pending buffer, nor the busy-soon flag. Nothing may
+arrive at the map while ``i_clear``, ``clear_r`` or ``clearing_r`` is high, and
+the busy-soon promise leaves out the cycles with ``clear_r`` high. A testbench
+that drives the map alone sees the clear act one cycle after the port. In
+``tkv_top`` the map copies of the clear load the initializer's
+``o_clear_ahead``, one cycle ahead of ``o_clear``, so every map still clears in
+the same cycle as the order table and the issue unit.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1057,6 +1076,34 @@ wait for the cancel compare. At the top order (``EXEC_WITH_OPS``) it may, and
 the cancel compare masks the due entry.
 
 ``o_high`` and ``o_high_soon`` are the two compares of "Flow control" above.
+Whether the map's update, its eviction or neither becomes the pending operation
+is settled late in the cycle, because it depends on the queue compare, the view
+count and the staging. The buffer therefore takes one input per candidate and
+applies the selects last:
+
+===================  ==========================================================
+Port                 Meaning
+===================  ==========================================================
+``i_op_insert``      The update is an insert bound for the bitmap
+``i_op_remove``      The update is a remove from the bitmap
+``i_op_evict``       The update's queue insert evicts a block to the bitmap
+``i_upd_block``      The update's block, compared with every entry up front
+``i_upd_cached``     The update falls in the word of the probe cache
+``i_evict_block``    The block that an eviction would push out, the last
+                     entry of the view, compared with every entry up front
+``i_evict_cached``   That block falls in the word of the probe cache
+===================  ==========================================================
+
+At most one select is high. For each candidate, and for no operation, the
+buffer works out from its registered entries whether the operation cancels an
+entry, enqueues or goes direct, whether it cancels the entry proposed in the
+cycle before (which takes away the sure start) and, at the top order, the entry
+due to start. From these and the registered level it forms both flags for every
+candidate, and the selects pick one pair at the end, so the placement does not
+run through a count and a compare into ``busy_soon_r``. The same selects form
+the cancel vector and the enqueue. Assertions check in every cycle that at most
+one select is high and that the selected flags equal the level counted from the
+next valid vector.
 
 Bitmap levels and refill walker (``tkv_free_levels``, ``tkv_refill_walker``)
 ----------------------------------------------------------------------------
@@ -1393,25 +1440,32 @@ the word reaches the map, which answers from bit 53.
 Initializer (``tkv_init``)
 --------------------------
 
-After reset the initializer pulses ``o_clear``, waits for every RAM to finish
-its clear, then walks the pool in address order and emits every maximal aligned
+After reset the initializer pulses ``o_clear``, with ``o_clear_ahead`` one
+cycle before it for the free maps' copies, waits for every RAM to finish its
+clear, then walks the pool in address order and emits every maximal aligned
 block that avoids the reserved ranges, one step every two cycles. Each emitted
 block is inserted into its map through the update port and counted by the issue
 unit. Once the last block has settled and the engine is idle, ``o_done`` rises,
 and with it the front end's acceptance enable.
 
-The ranges are latched whenever the walk is not running, and each is clipped to
-the pool first. A range with a count of zero or a base at or beyond NUM_PAGES
-becomes the empty range at NUM_PAGES, and an end past the pool (the 33-bit sum
-of base and count) is cut to NUM_PAGES. The first cycle of a step compares the
-current page with every range. In the second, if some range covers the page,
-the walk jumps to the end of the lowest-numbered such range. Otherwise the
-block is the largest order to which the page is aligned and that no range
-starting ahead of the page reaches into, which is a compare of the gap to that
-range with ``2^m``. Overlapping ranges cost one extra jump each, and a range
-that covers the whole pool ends the walk at once with an empty pool. For
-example, with ranges (64, 40) and (100, 50) the walk jumps from page 64 to 104
-and then to 150, where it emits page 150 at order 1.
+The initializer samples the reserved ranges once a build and holds them to its
+end. The first stage of its range set-up (``rsv_live_r``, ``rsv_base_r``,
+``rsv_end_r``) loads in the first cycle after reset (``rsv_fresh_r``) and in
+the cycle of ``i_start``, which is the access cycle of the CTRL.REINIT write,
+so a write of RSV_BASE_i or RSV_COUNT_i during a build takes effect at the next
+REINIT (review row W11). The second stage loads outside the walk from the held
+first stage, and each range is clipped to the pool there. A range with a count
+of zero or a base at or beyond NUM_PAGES becomes the empty range at NUM_PAGES,
+and an end past the pool (the 33-bit sum of base and count) is cut to
+NUM_PAGES. The first cycle of a step compares the current page with every
+range. In the second, if some range covers the page, the walk jumps to the end
+of the lowest-numbered such range. Otherwise the block is the largest order to
+which the page is aligned and that no range starting ahead of the page reaches
+into, which is a compare of the gap to that range with ``2^m``. Overlapping
+ranges cost one extra jump each, and a range that covers the whole pool ends
+the walk at once with an empty pool. For example, with ranges (64, 40) and
+(100, 50) the walk jumps from page 64 to 104 and then to 150, where it emits
+page 150 at order 1.
 
 A held block is presented in the first cycle in which ``i_busy`` is low, so
 ``o_blk.valid`` is one AND of two flops and nothing reaches a map that is still
@@ -1570,9 +1624,11 @@ Clear and block copies
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The initializer's clear and block go to every map through copies loaded one
-cycle after the initializer presents them. ``clear_copy[CLEAR_MAP+m]``,
-``table_clear`` and ``issue_clear`` are copies of ``o_clear`` for map ``m``,
-the order table and the issue unit. ``g_map[m].init_valid_r`` is
+cycle after the initializer presents them. ``table_clear`` and ``issue_clear``
+are copies of ``o_clear`` for the order table and the issue unit.
+``clear_copy[CLEAR_MAP+m]`` is a copy of ``o_clear_ahead`` (high while the
+initializer is in ``INIT_CLEAR``, one cycle ahead of ``o_clear``) for map
+``m``, which registers it once more at its port. ``g_map[m].init_valid_r`` is
 ``o_blk.valid`` with ``o_blk.order == m``, and ``g_map[m].init_block_r`` the
 low ``log2(NUM_PAGES) - m`` bits of the block. A map's update port takes the
 block copy in place of the coalescing engine's update whenever ``init_valid_r``
