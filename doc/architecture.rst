@@ -168,8 +168,8 @@ that fan out across the die are registered beside their consumers: the early
 read copies, the reset and clear copies, the busy flags and the refill register
 of every free map.
 
-Stream front end (``tkv_frontend``)
------------------------------------
+Stream front end (``tkv_frontend``, ``tkv_port_hold``)
+------------------------------------------------------
 
 The front end grants at most one stream per cycle with a registered ready, so a
 request granted in cycle ``g`` is accepted in ``g+1``. At acceptance it takes a
@@ -185,6 +185,34 @@ into ``dec_r`` in the cycle it is presented, and the request accepted in cycle
 No path runs from ``i_req_valid`` through the claim arithmetic into the
 arbiter. Only the two lone-stream grants below see the fresh payload, through a
 short decode.
+
+The front end is two modules, split at the payload decode. ``tkv_frontend``
+grants, accepts and answers: the arbiter and the turn, the lone grants, the
+one-hot select of the accepted request, the issue queue, the response rings,
+the decode error record and the idle flag. ``tkv_port_hold`` decides what may
+be granted: it registers every stream's decode, keeps the claims, the spare
+room, the stocked flags and the stocked limit of every order, works out the
+hold of every known request, the orders that the turn owner waits for and the
+lone-grant tables, and says whether a repeat may be given. Every rule that
+reads the claims is in ``tkv_port_hold``, and every rule that reads a grant,
+the valids or the slot counts is in ``tkv_frontend``. The owner is computed in
+the front end from ``o_turn`` and fed back, a path from register to register
+through the turn with no loop.
+
+===================  ==========================================================
+Port hold port       Meaning
+===================  ==========================================================
+``i_req_*``          Payload of this cycle, with ``i_req_ok`` when it decodes
+                     without error
+``i_acc_select``     One-hot stream whose claim is in acceptance
+``i_acc_charged``    The claim in acceptance is charged
+``i_owner``          Stream that owns the allocation turn
+``o_turn``           Per stream, ``dec_r`` takes the turn, and with
+                     ``o_enters`` enters the engine
+``o_hold``           The known request of the stream must wait
+``o_fresh_ok``       The fresh payload of the stream may be granted alone
+``o_repeat_ok``      Any next request could go ahead
+===================  ==========================================================
 
 ====================  ========================================================
 Register              Contents
@@ -223,7 +251,8 @@ longer. For every other stream that is known:
 - It is short at order ``j`` when it is an allocation with a claim at ``j``,
   the order is not stocked and the claim is above the room left.
 - It is held when a map that it touches is busy, when it is an allocation and
-  the order table is busy, when it is short anywhere, when it is a FREE that
+  the order table is busy or a map from its order up, below the top order,
+  shows ``o_busy_soon`` high, when it is short anywhere, when it is a FREE that
   can remove a buddy at an order of ``wait_r``, or when it is a FREE and
   ``wait_table_r`` is set. Every free's check reads order table 0 early, and a
   mark drain is proposed only in a cycle without such a read, so frees in every
@@ -232,11 +261,11 @@ longer. For every other stream that is known:
 - The turn owner is the first stream from ``turn_above_r`` that is known,
   presents an ALLOC or BATCH, and has a free slot or no stalled response. Only
   the owner may be granted an allocation. Its short orders go out as
-  ``o_short``, and its short and busy orders collect in ``wait_r`` for as long
-  as the same request holds the turn. The bits fall one cycle after it leaves,
-  and they are frozen while ``i_accept_en`` is low, because the rebuild of a
-  REINIT keeps every map busy and clearing them would let an order of the
-  owner's wait come back (review row W6).
+  ``o_short``, and its short, busy and busy-soon orders collect in ``wait_r``
+  for as long as the same request holds the turn. The bits fall one cycle after
+  it leaves, and they are frozen while ``i_accept_en`` is low, because the
+  rebuild of a REINIT keeps every map busy and clearing them would let an order
+  of the owner's wait come back (review row W6).
 
 A stream is eligible when it is known, not held, has a free slot, its turn rule
 allows it, and the issue queue has room, counted without the pop and with the
@@ -255,26 +284,32 @@ need every other ``i_req_valid`` low, so no waiting stream is passed.
 
 *Fresh grant.* A stream that is valid, not known and alone is granted in the
 cycle its valid rises when its slot and the queue room allow it, no map from
-its order up is busy, an allocation finds the table not busy, a FREE can remove
-no buddy at an order of ``wait_r`` and ``wait_table_r`` is clear, and its block
-count is at most ``fit[order]``. ``fit[k]`` is the largest batch at order ``k``
-whose need fits the room left, or a stocked queue, at every order from ``k``
-up, saturated at 16. It comes from registers only, and the per-order limits
-meet in a balanced tree rather than a chain. The fresh payload sees only the op
-decode, the order select and a 5-bit compare. A BATCH with a count above 16
-fails the compare and is granted from its decode a cycle later, which answers
-it BAD_REQUEST just the same.
+its order up is busy, an allocation finds the table not busy and no map from
+its order up below the top order about to turn busy, a FREE can remove no buddy
+at an order of ``wait_r`` and ``wait_table_r`` is clear, and its block count is
+at most ``fit[order]``. ``fit[k]`` is the largest batch at order ``k`` whose
+need fits the room left, or an open order (see "Stocked limit"), at every order
+from ``k`` up, saturated at 16. It comes from registers only, and the per-order
+limits meet in a balanced tree rather than a chain. The fresh payload sees only
+the op decode, the order select and a 5-bit compare. A BATCH with a count above
+16 fails the compare and is granted from its decode a cycle later, which
+answers it BAD_REQUEST just the same.
 
 *Repeat grant.* A stream accepted in ``t`` on any other grant keeps its ready
-for ``t+1`` while it is still valid and alone, no map is busy, the table is not
-busy, every order has at least 16 entries of room left after the request in
-acceptance or is stocked, a response slot is still free after that request, and
-the issue queue with that request holds at most three. Sixteen entries are the
-most any request takes at one order, so the unknown next request cannot wait
-inside for the walker, with the exception under "Hazards" below. The request
-accepted on the repeat is charged in ``t+2``, when its decode is in ``dec_r``.
-A repeat is never repeated, and the turn moves past the stream on a repeat,
-because the request is not known when it is granted.
+for ``t+1`` while it is still valid and alone, every order has at least 16
+entries of room left after the request in acceptance or is open, no map or
+table is busy and no map below the top order is about to turn busy, a response
+slot is still free after that request, and the issue queue with that request
+holds at most three. Sixteen entries are the most any request takes at one
+order, so the unknown next request cannot wait inside for the walker. A FREE in
+acceptance counts its claim, because the front end cannot know whether it will
+take a queued buddy. Without it a merging FREE could take a queued block from a
+batch accepted on the repeat and delay it by more than 4 cycles (review row
+W5), so a FREE into a full queue with more blocks in the bitmap is followed by
+no repeat, as the interface states. The request accepted on the repeat is
+charged in ``t+2``, when its decode is in ``dec_r``. A repeat is never
+repeated, and the turn moves past the stream on a repeat, because the request
+is not known when it is granted.
 
 Claims
 ~~~~~~
@@ -305,13 +340,85 @@ Every input of the hold is at most one cycle old, and a stale input may only
 hold a request longer. ``spare_r`` is never above the true spare, because room
 falls only by the takes of allocations and by buddy removes in X3, and both
 stay claimed until the cycle after the room shows them. Refills, inserts and
-freed response slots show one cycle late. There are two exceptions.
-``stocked_r`` falls only when an older free's X3 insert at that order goes to
-the bitmap, so an allocation admitted on a stocked order can need one block
-more than the queue holds and wait inside for one refill. A free granted in the
-cycle in which the turn owner starts to wait gets in, which delays the owner by
-one free latency and one drain at most, and ``H`` in ``interface.rst`` covers
-it.
+freed response slots show one cycle late. ``stocked_r`` falls only when an
+older free's X3 insert at that order goes to the bitmap, which the stocked
+limit below keeps from surprising an allocation. There is one exception. A free
+granted in the cycle in which the turn owner starts to wait gets in, which
+delays the owner by one free latency and one drain at most, and ``H`` in
+``interface.rst`` covers it.
+
+Stocked limit
+~~~~~~~~~~~~~
+
+A stocked queue holds every free block of its order, but a FREE that is already
+accepted can still insert below the last entry of a full queue and push that
+entry out to the bitmap, after which another FREE's merge can take a queued
+block away. An allocation granted on the stocked flag alone would then wait in
+the issue slot for the walker, and every FREE behind it with it (review row
+W10). For every order ``j`` the port hold therefore keeps:
+
+====================  =========================================================
+Register              Contents
+====================  =========================================================
+``inserts_r[j]``      FREEs in flight whose order is at or below ``j``, charged
+                      and released like their claims
+``headroom_r[j]``     ``16 - o_room[j]`` less the FREEs in flight at or below
+                      ``j`` before this cycle's release. Resets to -1
+``limit_r[j]``        17 (16 at the top order) less the claims before this
+                      cycle's release of a FREE's claim, saturated like
+                      ``spare_r``
+====================  =========================================================
+
+Both count a FREE through its X3, one cycle longer than the claims that
+``spare_r`` reads, because in the cycle after the X3 ``o_room`` does not yet
+show the FREE's insert. The issue unit's ``o_stocked`` is also low in every
+cycle with a merged insert at its order, so ``stocked_r`` is low in that cycle,
+and the two rules cover each other (review rows X1 and X2).
+
+A FREE inserts exactly one block, at its merge depth, so ``inserts_r[j]``
+bounds the inserts that can still reach order ``j``. A stocked order is open,
+with room for any request, only while ``headroom_r[j]`` also covers the FREE in
+acceptance. Then no insert can meet a full queue, nothing is pushed out, and
+the queue still holds every free block when the allocation pops. Otherwise its
+room is ``limit_r[j]`` less the claim in acceptance. After the first push the
+queue is full, and every block that later leaves it is a buddy remove or a pop
+that holds a claim, except the pushing FREE's own claim, which that FREE cannot
+use at the order where it inserts. An order that is not stocked keeps the room
+rule. A request held by the limit is short there, sets ``o_short`` and joins
+``wait_r`` like any short request. The hold on ``o_busy_soon`` keeps an
+allocation out that would otherwise be admitted just before a map turns busy
+with evictions and then wait in the slot for the drain. The flag covers only
+the two cycles after the grant, and FREEs accepted before the allocation can
+still evict after that, so a FREE queued behind the allocation can still wait
+for a drain (review row X3, open). Closing it needs each map's pending count at
+the port.
+
+Here is the case of row W10 on the small build. The order-0 queue holds 16
+blocks, every free block of the order, from 129 up to 1153, and pages 66, 67
+and 128 are live.
+
+==================  ===========================================================
+Cycle               What happens
+==================  ===========================================================
+``a``               ``FREE(0, 67)`` accepted. Order 0 is stocked with 16
+                    queued, ``inserts`` is 1 and the limit 16
+``a+1`` or ``a+2``  ``FREE(0, 128)`` accepted, and the limit is 15
+``a+2`` on          A BATCH of 16 at order 0 presents and is held, short at
+                    order 0 with ``fit[0]`` 15
+X3 of both FREEs    1153 is pushed out and 129 removed. The order is no longer
+                    stocked, and its room is 15
+then                The walker brings 1153 back, the room reaches 16, and the
+                    batch is granted and accepted
+acceptance + 5      The batch is answered as in a quiet engine
+==================  ===========================================================
+
+Nothing changes from acceptance on. A request that could have waited inside for
+a pushed block waits at the port instead, within ``H``, whose ``L_old`` covers
+the older requests' claims, ``R`` the refill and the drain term the wait on
+``o_busy_soon``. A FREE does not queue behind an allocation that waits for a
+refill, and behind one that waits for a drain only in the case of row X3. The
+limit holds only large requests behind FREEs into nearly full stocked queues,
+and allocations while a map below the top is about to turn busy.
 
 Fairness
 ~~~~~~~~
@@ -348,22 +455,6 @@ front end adds nothing to the latency bounds. A freed response slot is used one
 cycle later, so a request holds its slot for its latency plus two cycles, which
 sets the default RSP_SLOTS (``interface.rst``, "Performance").
 
-Hazards
-~~~~~~~
-
-A stocked queue and the claims do not see a block that an older FREE pushes out
-of a full queue into the bitmap. A BATCH accepted behind a FREE that inserts
-below a full, stocked queue and a FREE that merges with a queued block of that
-order is admitted one block short, waits inside for the walker and can miss its
-latency bound, and the FREEs behind it wait with it (open review row W10).
-
-The claim of a FREE in acceptance counts in the repeat test, although the FREE
-takes a queued block only when its buddy is free and queued. Without it a
-merging FREE could take a queued block from a batch accepted on the repeat and
-delay it by more than 4 cycles (review row W5). With a full queue the repeat
-after such a FREE is therefore refused where the interface would give it
-(review row W1).
-
 Response slots (``tkv_rsp_slots``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -377,9 +468,14 @@ head select uses it as its one-hot term, so a response without pages reads zero
 without a compare against the count. The split engine selects nothing for
 entries at and beyond the count, so they are zero too.
 
-The front end's ``o_idle`` is loaded with the idle state of the next cycle (an
-empty issue queue and no slot taken and not yet written), so STATUS.IDLE reads
-it without a lag.
+The front end's ``o_idle`` is ``idle_r`` ANDed with the issue queue's empty
+flag of the same cycle. ``idle_r`` is loaded with "no response slot taken
+before this cycle is pending in the next one", which ``tkv_rsp_slots`` gives as
+``o_pending`` over the slots already in use and without the writer that answers
+at acceptance (``ALLOC_WRITER``). A request accepted in ``t`` is either in the
+issue queue in ``t+1`` or has its slot written at acceptance, so the flag is
+the empty queue and no pending slot of the current cycle, with no lag, and the
+decode of the accepted payload does not reach its register.
 
 Issue queue and issue slot (``tkv_issue``, ``tkv_issue_count``)
 ---------------------------------------------------------------
@@ -1646,8 +1742,9 @@ the last of the four cycles that a low ``o_busy`` covers, and a cycle of lag
 would raise ``MARK_RESERVE`` to 8. ``o_idle`` is a register loaded with the
 current idle state, so it shows the idle of the cycle before. The front end is
 the exception, because STATUS.IDLE reads its ``o_idle`` and must go to 0 in the
-cycle after an acceptance (review row V3). Its flag has no lag, and ``tkv_top``
-delays it once (``front_idle_r``) for the engine's AND.
+cycle after an acceptance (review row V3). Its flag has no lag (a register
+ANDed with the issue queue's empty flag), and ``tkv_top`` delays it once
+(``front_idle_r``) for the engine's AND.
 
 ``tkv_top`` registers the OR of every map's and the table's ``o_busy``
 (``engine_busy_r``) and the AND of every ``o_idle`` (``engine_idle_r``) for the
