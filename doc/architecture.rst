@@ -1734,7 +1734,7 @@ and the count change of the block fall in the same cycle.
 Busy and idle flags
 ~~~~~~~~~~~~~~~~~~~
 
-Every unit's ``o_busy`` and ``o_idle`` is a flop output, with different timing
+Every unit's ``o_busy`` and ``o_idle`` comes from flops, with different timing
 on purpose. ``o_busy`` is a register loaded with the next-cycle value, so it
 has no lag. The issue unit's fire rule leaves no cycle for one: a free fired in
 ``t`` on a map whose ``o_busy`` is low in ``t`` sends its X3 update in ``t+3``,
