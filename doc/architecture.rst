@@ -146,21 +146,23 @@ Budgets
 These are the cycle counts that the pipeline is built to. The bounds are those
 of the interface ("Performance"), and the measured figures are in the README.
 
-============================  ====================================  =====
-Case                          Budget                                Bound
-============================  ====================================  =====
-ALLOC or BATCH, idle engine   answered 5 cycles after acceptance    20
-ALLOC behind a FREE it reads  fires 3 cycles after the free with    a delay of 4
-                              the proof bit and 4 without, a delay
-                              of 3
-FREE, empty issue queue       answered 6 cycles after acceptance    2*MAX_ORDER+8
+============================  ==============================  =============
+Case                          Budget                          Bound
+============================  ==============================  =============
+ALLOC or BATCH, idle engine   answered 5 cycles after         20
+                              acceptance
+ALLOC behind a FREE it reads  fires 3 cycles after the free   delay of 4
+                              with the proof bit and 4
+                              without, a delay of 3
+FREE, empty issue queue       answered 6 cycles after         2*MAX_ORDER+8
+                              acceptance
 FREEs or ALLOCs back to back  one fire per cycle
-ALLOC and FREE alternating    4 cycles a pair at one order          one request per 2 cycles
+ALLOC and FREE alternating    4 cycles a pair at one order    1 per 2 cycles
 ALLOC in the slot             fires within 3 cycles once its
                               queues and maps allow it
-FREE in the slot              fires within 4 cycles once no map
-                              from its order up is busy
-============================  ====================================  =====
+FREE in the slot              fires within 4 cycles once no
+                              map from its order up is busy
+============================  ==============================  =============
 
 Every stage holds one 64-bit find-first-set, one queue compare and shift, or
 one small adder at the 533 MHz clock, never two in series. Flags and decisions
@@ -906,8 +908,8 @@ The order table answers in X2, and ``merge_t`` leaves straight from the X3
 registers. If either moved a cycle later, the free budget would lose that cycle
 and rule 1 would hold allocations that much longer.
 
-Free map and its queue (``tkv_free_map``, ``tkv_free_queue``, ``tkv_free_probe``)
----------------------------------------------------------------------------------
+Free map and queue (``tkv_free_map``, ``tkv_free_queue``, ``tkv_free_probe``)
+-----------------------------------------------------------------------------
 
 There is one free map per order. Every free block of the order is in exactly
 one place: the sorted queue of up to 16 entries (``tkv_free_queue``), the
@@ -1290,7 +1292,7 @@ before it changes anything, and two frees of one block can never both pass.
 ==================  =====  ===================================================
 Port                Stage  Meaning
 ==================  =====  ===================================================
-``i_ahead``         IS-1   Early read, of the page's word at every aligned order
+``i_ahead``         IS-1   Early read of the word at every aligned order
 ``i_check``         X1     Check and clear ``page`` at ``order``
 ``o_check_status``  X2     OK, WRONG_ORDER or NOT_ALLOCATED
 ``i_mark``          X2     Blocks of one allocation at one order, with a mask
