@@ -375,7 +375,7 @@ Both count a FREE through its X3, one cycle longer than the claims that
 ``spare_r`` reads, because in the cycle after the X3 ``o_room`` does not yet
 show the FREE's insert. The issue unit's ``o_stocked`` is also low in every
 cycle with a merged insert at its order, so ``stocked_r`` is low in that cycle,
-and the two rules cover each other (review rows X1 and X2).
+and the two rules cover each other (review rows Y1 and Y2).
 
 A FREE inserts exactly one block, at its merge depth, so ``inserts_r[j]``
 bounds the inserts that can still reach order ``j``. A stocked order is open,
@@ -392,7 +392,7 @@ allocation out that would otherwise be admitted just before a map turns busy
 with evictions and then wait in the slot for the drain. The flag covers only
 the two cycles after the grant, and FREEs accepted before the allocation can
 still evict after that, so a FREE queued behind the allocation can still wait
-for a drain (review row X3, open). Closing it needs each map's pending count at
+for a drain (review row Y3, open). Closing it needs each map's pending count at
 the port.
 
 Here is the case of row W10 on the small build. The order-0 queue holds 16
@@ -418,7 +418,7 @@ Nothing changes from acceptance on. A request that could have waited inside for
 a pushed block waits at the port instead, within ``H``, whose ``L_old`` covers
 the older requests' claims, ``R`` the refill and the drain term the wait on
 ``o_busy_soon``. A FREE does not queue behind an allocation that waits for a
-refill, and behind one that waits for a drain only in the case of row X3. The
+refill, and behind one that waits for a drain only in the case of row Y3. The
 limit holds only large requests behind FREEs into nearly full stocked queues,
 and allocations while a map below the top is about to turn busy.
 

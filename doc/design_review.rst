@@ -30,8 +30,8 @@ case.
   its word, back-to-back frees and the chain build's free bound, and found
   them covered.
 - The sixth review read the stocked-order limit and the busy-soon hold of
-  the port, written for row W10, before their RTL was written (rows X1 to
-  X4).
+  the port, written for row W10, before their RTL was written (rows Y1 to
+  Y4).
 
 Rows W1 to W4 came from the top-level tests and from the checks that moved
 to the ports, after the fifth review's fixes were built. Rows W5 to W9 came
@@ -682,7 +682,7 @@ Findings of the tests
        at the port until the walker has brought the pushed block back and
        is answered as on a quiet engine. The worst free latency of the
        chain build is now 15 of 16 (``make -C dv test-chain``). Reviewed as
-       rows X1 to X4.
+       rows Y1 to Y4.
      - ``test_free_behind_spilled_refill``, in ``make test`` on the small,
        mid and chain builds and run filtered on the default, edge, narrow
        and xinit builds: the batch is answered after 5 cycles (8 on mid and
@@ -722,7 +722,7 @@ Sixth review
      - Severity
      - Fix
      - Covered by
-   * - X1
+   * - Y1
      - The headroom of a stocked order missed the insert of a FREE in the
        cycle after its X3, because ``o_room`` shows an X3 insert a cycle
        late and the FREE had already left the insert count. Small build,
@@ -741,18 +741,18 @@ Sixth review
        its X3 anyway, so the rule does not rest on that timing.
      - ``test_batch_behind_queue_filling_free`` (the sequence with gaps of 0
        to 2 cycles before the ALLOC and before the batch)
-   * - X2
+   * - Y2
      - The limit ``17 - C`` dropped the pushing FREE's claim in the cycle
        after its X3, one block too high if ``stocked_r`` still showed the
        order stocked there. In W10 the batch could be granted on a limit of
        16 with 15 blocks queued.
      - High if the flag trails
-     - The stocked flag does not trail (row X1). The limit now also counts a
+     - The stocked flag does not trail (row Y1). The limit now also counts a
        FREE's claim through its X3, one cycle longer than the spare room
        does.
      - ``test_free_behind_spilled_refill``,
        ``test_batch_behind_queue_filling_free``
-   * - X3
+   * - Y3
      - The busy-soon flag covers the two cycles after a grant, but the
        allocation fires three or more cycles after it, and FREEs already
        past the port can still evict into the map's pending buffer. Chain
@@ -773,7 +773,7 @@ Sixth review
        not reach the hand-worked
        alignment, and the case stays open in the README's known issues.
      - ``test_alloc_among_evicting_frees``
-   * - X4
+   * - Y4
      - After a reset the headroom register read 0, which counts a stocked
        order as open, although the design text said that the reset values
        only hold requests.

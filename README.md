@@ -353,7 +353,7 @@ This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
 The three companion blocks of the requirements are not built, the front end,
 the order table and the order-0 free map have no clean layout, the placed
 design misses 533 MHz, and a FREE queued behind an allocation can still wait
-for a free map's drain (review row X3). No data corruption or hang is known. What
+for a free map's drain (review row Y3). No data corruption or hang is known. What
 was run for each figure is named beside it above.
 
 ## Known issues
@@ -380,7 +380,7 @@ Each item gives what is missing or missed and why.
 - A FREE queued behind an allocation can still wait for a free map's drain
   when FREEs accepted before the allocation evict into that map after the two
   cycles that its busy-soon flag covers at the allocation's grant (review row
-  X3). Worked by hand, this gives 17 of 16 cycles on the chain build.
+  Y3). Worked by hand, this gives 17 of 16 cycles on the chain build.
   `test_alloc_among_evicting_frees` sweeps such a flood and measures at most
   14 of 16 there (`make -C dv test-chain`), so it does not reach that
   alignment. Closing it needs each map's pending count at the port.
