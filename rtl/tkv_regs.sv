@@ -379,8 +379,13 @@ module tkv_regs
   // the same cycle as STATUS.INIT_BUSY. The request is passed on in the access
   // cycle, so the initializer drops o_done, and with it o_req_ready, from the
   // next cycle on.
+  //
+  // A write is taken only if the initializer is done in the access cycle. A
+  // REINIT during the build after reset would otherwise restart a build whose
+  // RAM clear or blocks are still in flight, and its idle wait would depend on
+  // how far that build had got.
   assign reinit_busy = reinit_r && !i_init_done;
-  assign reinit_go = (wr_target_r == WR_CTRL) && wr_byte0 && wr_data_r[CTRL_REINIT] && !reinit_busy;
+  assign reinit_go = (wr_target_r == WR_CTRL) && wr_byte0 && wr_data_r[CTRL_REINIT] && i_init_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

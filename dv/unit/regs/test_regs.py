@@ -577,9 +577,54 @@ async def test_reinit(dut):
         await bench.write(IRQ_STATUS, 0xF)
 
 
+
+@cocotb.test()
+async def test_reinit_while_building(dut):
+    """A CTRL.REINIT write is taken only if the initializer is done in its
+    access cycle, whatever the setup cycle showed."""
+    bench = Bench(dut, seed=19)
+    await bench.start()
+
+    def set_done(done: int):
+        def apply() -> None:
+            dut.i_init_done.value = done
+        return apply
+
+    # Build after reset, where CTRL.REINIT reads 0
+    dut.i_init_done.value = 0
+    await bench.cycles(2)
+    for _ in range(3):
+        await bench.write(CTRL, 1)
+        assert bench.last_reinit == 0, "o_reinit pulsed while the build after reset runs"
+        assert await bench.read(CTRL) == 0, "an ignored REINIT set CTRL.REINIT"
+        assert await bench.read(STATUS) & 1 == 1
+
+    # Done rises in the access cycle of the next write, which is taken
+    await bench.write(CTRL, 1, in_access=set_done(1), after_access=set_done(0))
+    assert bench.last_reinit == 1, "REINIT with done in its access cycle was not taken"
+    assert await bench.read(CTRL) == 1
+    await bench.write(CTRL, 1)
+    assert bench.last_reinit == 0, "o_reinit pulsed during a REINIT build"
+
+    # Same at the end of a REINIT build, where the setup cycle reads CTRL.REINIT 1
+    await bench.write(CTRL, 1, in_access=set_done(1), after_access=set_done(0))
+    assert bench.last_reinit == 1, "REINIT in the first done cycle after a REINIT build was not taken"
+    assert await bench.read(CTRL) == 1
+
+    # Done falls in the access cycle, so the write finds the initializer busy
+    dut.i_init_done.value = 1
+    await bench.cycles(1)
+    assert await bench.read(CTRL) == 0
+    await bench.write(CTRL, 1, in_access=set_done(0))
+    assert bench.last_reinit == 0, "REINIT taken although the access cycle found the initializer busy"
+    dut.i_init_done.value = 1
+    await bench.cycles(1)
+    assert await bench.read(CTRL) == 0
+
+
 # Runner
 
-COCOTB_TESTS = 6
+COCOTB_TESTS = 7
 
 BUILDS = [
     pytest.param(1 << 12, 4, 1, 1, 1, id="p4096_o4_s1_r1"),
