@@ -356,8 +356,8 @@ from page 700 to 1000, from 1000 to 1900, from 8191 to 8193 and from 16000 to
 the end of the pool, so it takes 128 + 2 * 57 + 17 = 259 cycles
 (``make -C dv test-mid``).
 
-After a ``CTRL.REINIT`` write the initializer first waits until the engine is
-idle, which means that no accepted request waits for its response to be
+After a ``CTRL.REINIT`` write that is taken the initializer first waits until
+the engine is idle, which means that no accepted request waits for its response to be
 written, no update is pending in a free map or the order table, and every
 free map's queue holds its lowest free blocks. It must see the engine idle
 for five cycles in a row, and it sees the idle state of the engine two cycles
@@ -365,9 +365,12 @@ late. ``STATUS.INIT_BUSY`` then reads 1 for
 ``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write, where
 ``W`` counts the cycles after the write before the initializer's run of five
 idle cycles begins. ``W`` is 0 when the engine was idle in the write cycle and
-the two cycles before it, and otherwise two more than the cycles until the
-engine is idle. A REINIT on an idle block of 2^20 pages with no reserved range
-therefore takes 4,245 cycles.
+the two cycles before it and accepts no request in the write cycle, and
+otherwise two more than the cycles until the engine is idle. A REINIT on an
+idle block of 2^20 pages with no reserved range therefore takes 4,245 cycles.
+A REINIT is taken only while INIT_BUSY reads 0 (see "Reinitialization" below),
+so no RAM clear or walk is in progress when ``W`` is counted, and ``W`` counts
+only the work that accepted requests left in the engine.
 
 The top-level testbench checks every initialization against this time, after
 reset and after every REINIT, and fails if ``STATUS.INIT_BUSY`` falls earlier
@@ -471,8 +474,8 @@ PARAMS holds log2(NUM_PAGES) in bits 4:0, MAX_ORDER in bits 11:8,
 NUM_STREAMS - 1 in bits 15:12, NUM_RSV in bits 19:16 and RSP_SLOTS in bits
 23:20.
 
-STATUS.INIT_BUSY reads 1 from reset, and from a write of CTRL.REINIT, until
-the pool is built. STATUS.IDLE reads 1 when no accepted request is waiting for
+STATUS.INIT_BUSY reads 1 from reset, and from a CTRL.REINIT write that is
+taken, until the pool is built. STATUS.IDLE reads 1 when no accepted request is waiting for
 its response to be written. A response that is valid and not yet taken does
 not count.
 
@@ -534,14 +537,13 @@ IRQ_STATUS and IRQ_ENABLE, one cycle after that is true.
 Reinitialization
 ~~~~~~~~~~~~~~~~
 
-Writing 1 to CTRL.REINIT rebuilds the pool from the reserved ranges in
-RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls in the cycle after the
+Writing 1 to CTRL.REINIT while STATUS.INIT_BUSY reads 0 rebuilds the pool
+from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls in the cycle after the
 write, and every request accepted before it runs to completion and is answered
 as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
 the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
-from the write until the pool is built, and acceptance then resumes. Writing 1
-while CTRL.REINIT reads 1 changes nothing, and writing 0 has no effect.
-Responses that are valid and not yet taken stay valid. The error log,
+from the write until the pool is built, and acceptance then resumes. Writing 0
+has no effect. Responses that are valid and not yet taken stay valid. The error log,
 ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
 their values. A reset sets the reserved-range registers back to the
 RSV_BASE and RSV_COUNT parameters.
@@ -555,3 +557,27 @@ It returns ``o_pslverr`` low and changes the register, and what it reads back,
 at the end of its access cycle, but it does not change the pool that is being
 built or the ``B`` and ``J`` that time the build. It takes effect at the next
 CTRL.REINIT, unless a reset sets the register back to its parameter first.
+
+A write of 1 to CTRL.REINIT is taken only if STATUS.INIT_BUSY reads 0 in its
+access cycle. A write whose access cycle finds INIT_BUSY at 1 is ignored, in
+the RAM clear, the walk and the drain alike, and in the build after a reset as
+well as in one started by a REINIT. It returns ``o_pslverr`` low and leaves
+CTRL.REINIT as it was, and the running build keeps its ranges, its pool and its
+time and raises the INIT_DONE event once, at its end. Note that the access cycle decides and
+not the setup cycle. If INIT_BUSY first reads 0 in cycle ``d``, a transfer
+with its setup in ``d-1`` and its access in ``d`` is taken, although a read of
+STATUS in that setup cycle returns INIT_BUSY = 1, while a transfer with its
+access in ``d-1`` is ignored.
+
+To boot with ranges other than the parameters, software writes the ranges,
+waits until STATUS.INIT_BUSY reads 0 and then writes CTRL.REINIT. Take the
+default build with no reserved range in the parameters and range 0 written as
+(0, 4096) right after reset. The build after the reset uses the parameters,
+so INIT_BUSY first reads 0 in cycle ``d``, 4,242 cycles after the first cycle
+with ``i_rst_n`` high, and a REINIT written before ``d`` is lost. A REINIT with
+its access in ``d`` is taken. ``o_req_ready`` can be high in ``d``, and with no
+request presented there the engine is idle, so ``W`` is 0. The walk jumps once, from page 0 to 4096, and emits 2,040
+blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
+129 + 2 * (2,040 + 1) + 20 = 4,231 cycles and reads 0 from ``d+4,232``.
+INIT_BUSY reads 0 in cycle ``d`` alone in between, and the INIT_DONE event
+comes in ``d`` and again in ``d+4,232``.

@@ -44,7 +44,8 @@ wrong-order frees without changing state. HBM itself is outside the block.
   placement.
 - Reserved ranges, which may be unaligned, overlapping, empty or beyond the
   pool. The initializer builds the maximal free blocks around them after reset
-  and on CTRL.REINIT.
+  and on CTRL.REINIT. A REINIT written while STATUS.INIT_BUSY reads 1 is
+  ignored, so booting with other ranges costs the build after reset first.
 - Per-order free maps keep their 16 lowest free blocks in a sorted register
   queue and the rest in 64-ary bitmaps on ASAP7 1R1W register-file macros.
 - APB4 register block with ID, build parameters, status, control, the free
