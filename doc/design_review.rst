@@ -39,6 +39,8 @@ from a review of the RTL written for rows W1 and W2 and of the top's copy
 loops, read against the interface and this document, with runs of the
 merging case on two sweep builds. Row W11 came from reading the initializer
 and the register block against the interface's text on reinitialization.
+Rows W12 to W14 came from a review of the held ranges and the registered map
+clear, which read the interface and the design text but not the RTL.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -709,6 +711,63 @@ Findings of the tests
      - ``test_reg_rsv_write_during_reset_build`` and
        ``test_reg_rsv_write_during_reinit_build`` on the small and mid
        builds, and ``test_ranges_held_per_run`` in ``dv/unit/init``
+   * - W12
+     - The design text still described the old initializer and map after
+       the ranges were held per build. It said the ranges are latched
+       whenever the walk is not running, took the maps' copy of the clear
+       from ``o_clear`` and had no ``o_clear_ahead``. Mid build with one
+       ALLOC outstanding: CTRL.REINIT written in access cycle ``w``, then
+       RSV_BASE_0 = 2000 at ``w+2`` and RSV_COUNT_0 = 100 at ``w+4``. The
+       interface builds the four ranges of ``w`` (53 blocks, 4 jumps), while
+       a model written from the design text takes (2000, 100) and predicts
+       another pool, ``B`` and ``J``.
+     - Medium
+     - The design document now describes the sampling at reset and at the
+       REINIT write (``rsv_fresh_r`` and the load at ``i_start``),
+       ``o_clear_ahead`` and the maps' copy of it, ``quiet`` and the map's
+       rule that nothing arrives while ``i_clear``, ``clear_r`` or
+       ``clearing_r`` is high. The RTL and the interface already agreed.
+     - No test covers a document. The case's RTL behaviour is covered by
+       ``test_reg_rsv_write_during_reinit_build`` on the small and mid
+       builds, which writes every range register from right after the
+       REINIT write, with other values than the case
+   * - W13
+     - A CTRL.REINIT written during the build after a reset had no rule and
+       no INIT_BUSY time in the interface, and holding the ranges per build
+       made it the way to boot with other ranges. Default build, range 0
+       written as (0, 4096) in the access of cycle 4 and CTRL.REINIT in that
+       of cycle 6, inside the RAM clear. The register block passed the write
+       on, the initializer restarted, and its idle wait could not start
+       before the clear had ended, about 130 cycles by the review's
+       reasoning. In the walk and the drain the wait depended on how far the
+       build had got, so ``W`` could be neither stated nor bounded from the
+       ports.
+     - Medium
+     - A CTRL.REINIT write is taken only if STATUS.INIT_BUSY reads 0 in its
+       access cycle, and is ignored in every part of every build. The build
+       after reset keeps the parameters and its time. Software boots with
+       other ranges by writing CTRL.REINIT once INIT_BUSY reads 0, and the
+       interface gives the times of that sequence. A taken REINIT never
+       meets a clear or a walk, so ``W`` and the testbench's bound on it
+       need no term for them.
+     - ``test_reinit_in_reset_clear``, ``test_reinit_in_reset_walk`` and
+       ``test_reinit_in_reset_drain`` on the small and mid builds, and
+       ``test_reinit_while_building`` in ``dv/unit/regs``
+   * - W14
+     - The interface did not say which cycle of a CTRL.REINIT transfer
+       decides whether a build is running. Mid build, a REINIT build runs
+       and RSV_BASE_0 is written during it. CTRL.REINIT is then written in a
+       transfer whose setup cycle is the last with INIT_BUSY at 1 and whose
+       access cycle is the first with it at 0. Read by the setup cycle the
+       write is ignored, and read by the access cycle it rebuilds around the
+       new base, with another pool, INIT_BUSY time and INIT_DONE event.
+     - Low
+     - The access cycle decides, which is what the register block already
+       did. The interface now says so, with the transfers one cycle either
+       side of the fall.
+     - ``test_reinit_across_busy_fall`` on the small and mid builds, after
+       the reset build and after a REINIT build, and
+       ``test_reinit_while_building`` in ``dv/unit/regs``
 
 Sixth review
 ------------
