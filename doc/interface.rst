@@ -575,8 +575,9 @@ default build with no reserved range in the parameters and range 0 written as
 (0, 4096) right after reset. The build after the reset uses the parameters,
 so INIT_BUSY first reads 0 in cycle ``d``, 4,242 cycles after the first cycle
 with ``i_rst_n`` high, and a REINIT written before ``d`` is lost. A REINIT with
-its access in ``d`` is taken. ``o_req_ready`` can be high in ``d``, and with no
-request presented there the engine is idle, so ``W`` is 0. The walk jumps once, from page 0 to 4096, and emits 2,040
+its access in ``d`` is taken. ``o_req_ready`` is still low in ``d``, because a
+ready is granted one cycle ahead, so the engine is idle and ``W`` is 0
+whatever the streams present. The walk jumps once, from page 0 to 4096, and emits 2,040
 blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
 129 + 2 * (2,040 + 1) + 20 = 4,231 cycles and reads 0 from ``d+4,232``.
 INIT_BUSY reads 0 in cycle ``d`` alone in between, and the INIT_DONE event
