@@ -538,9 +538,9 @@ Reinitialization
 ~~~~~~~~~~~~~~~~
 
 Writing 1 to CTRL.REINIT while STATUS.INIT_BUSY reads 0 rebuilds the pool
-from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls in the cycle after the
-write, and every request accepted before it runs to completion and is answered
-as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
+from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls
+in the cycle after the write, and every request accepted before it runs to
+completion and is answered as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
 the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
 from the write until the pool is built, and acceptance then resumes. Writing 0
 has no effect. Responses that are valid and not yet taken stay valid. The error log,
@@ -563,11 +563,11 @@ access cycle. A write whose access cycle finds INIT_BUSY at 1 is ignored, in
 the RAM clear, the walk and the drain alike, and in the build after a reset as
 well as in one started by a REINIT. It returns ``o_pslverr`` low and leaves
 CTRL.REINIT as it was, and the running build keeps its ranges, its pool and its
-time and raises the INIT_DONE event once, at its end. Note that the access cycle decides and
-not the setup cycle. If INIT_BUSY first reads 0 in cycle ``d``, a transfer
-with its setup in ``d-1`` and its access in ``d`` is taken, although a read of
-STATUS in that setup cycle returns INIT_BUSY = 1, while a transfer with its
-access in ``d-1`` is ignored.
+time and raises the INIT_DONE event once, at its end. Note that the access
+cycle decides and not the setup cycle. If INIT_BUSY first reads 0 in cycle
+``d``, a transfer with its setup in ``d-1`` and its access in ``d`` is taken,
+although a read of STATUS in that setup cycle returns INIT_BUSY = 1, while a
+transfer with its access in ``d-1`` is ignored.
 
 To boot with ranges other than the parameters, software writes the ranges,
 waits until STATUS.INIT_BUSY reads 0 and then writes CTRL.REINIT. Take the
@@ -577,8 +577,8 @@ so INIT_BUSY first reads 0 in cycle ``d``, 4,242 cycles after the first cycle
 with ``i_rst_n`` high, and a REINIT written before ``d`` is lost. A REINIT with
 its access in ``d`` is taken. ``o_req_ready`` is still low in ``d``, because a
 ready is granted one cycle ahead, so the engine is idle and ``W`` is 0
-whatever the streams present. The walk jumps once, from page 0 to 4096, and emits 2,040
-blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
+whatever the streams present. The walk jumps once, from page 0 to 4096, and
+emits 2,040 blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
 129 + 2 * (2,040 + 1) + 20 = 4,231 cycles and reads 0 from ``d+4,232``.
 INIT_BUSY reads 0 in cycle ``d`` alone in between, and the INIT_DONE event
 comes in ``d`` and again in ``d+4,232``.
