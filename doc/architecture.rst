@@ -1590,8 +1590,11 @@ cycle, so ``o_req_ready`` is low from the next cycle, and requests accepted up
 to then still run. The initializer waits until ``i_idle`` has been high for
 five cycles in a row, because the idle flags are registered and an acceptance
 in the write cycle shows up in the engine's idle AND only from the third cycle
-after it. It then clears and walks as after reset. An ``i_start`` in the middle
-of a walk drops the block it holds and starts over the same way.
+after it. It then clears and walks as after reset. The register block raises
+``i_start`` only while ``o_done`` is high, so a re-initialization always starts from ``INIT_DONE`` on an engine that the last
+build left idle. The initializer still takes ``i_start`` in any state and
+drops the block it holds, and its unit test restarts it in the clear and in
+the walk, but no such start reaches it inside the block.
 ``interface.rst`` ("Reset and initialization") gives the resulting times
 exactly.
 
@@ -1629,8 +1632,13 @@ reset, and the head reads as zero while the log is empty. ``o_irq`` is a
 register loaded with the OR over the bits set in both IRQ_STATUS and
 IRQ_ENABLE, and the INIT_DONE event is the rising edge of the initializer's
 ``o_done``. CTRL.REINIT reads 1 only from a REINIT write until ``o_done`` rises
-again, and only then is a write ignored, so a REINIT written during the
-initialization that follows a reset is taken and restarts it.
+again. A write of 1 is passed on as ``i_start`` only if ``o_done`` is high in
+its access cycle, so it is ignored during every build, the one after a reset
+included. As for every write of the block the access cycle decides, and a
+transfer whose setup cycle still reads INIT_BUSY at 1 is taken when
+``o_done`` is high in its access cycle. A REINIT taken during the build after
+reset would restart it with an idle wait that depends on how far the build
+had got, which cannot be given at the ports (review row W13).
 
 Software sees the map through ``sw/include/tkv_regs.h``, which holds every
 address, field position and mask and the constant reset values. It is written
@@ -1757,14 +1765,12 @@ interface's definition of ``W`` for a REINIT states.
 Hazards around reset and clear
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- A REINIT written while a block is in a map's copy. ``i_start`` drops the
-  initializer's held block, but the one presented in the cycle before still
-  lands. Its insert makes the map not idle two cycles later, the idle wait
-  restarts, and the following clear wipes the block and the issue unit's count
-  of it.
-- A REINIT in the cycle of a clear pulse or during the walk. The clear copies
-  still arrive and the maps clear, and the idle wait covers the clear because a
-  clearing map or table is not idle.
+- A REINIT during a build. The register block ignores it, so no build is cut
+  short, no held block is dropped and no restart meets a clear. A REINIT whose
+  access cycle is the first with ``o_done`` high is taken. The drain left the
+  engine idle, and no request can be accepted in that cycle because the front
+  end grants its ready a cycle ahead and ``i_accept_en`` was low in the cycle
+  before, so the idle wait starts at once.
 - A reset in the cycle of an acceptance or of a fire. The operation runs for at
   most two more cycles and is discarded at E+2, and its response is never seen
   because the port gate is closed from the cycle after E.
