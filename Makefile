@@ -94,6 +94,34 @@ MUTANT_JOBS ?= 4
 mutants:
 	TMPDIR=/tmp $(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --work $(BUILD_DIR)/mutants
 
+# Murphi models of the translation unit's invalidation and fill protocol,
+# outside CI. rumur turns each model into C, which runs under a time limit.
+# Every run ends in a state with no move once its lookups and invalidations
+# are spent, so deadlock is checked by the liveness properties instead of
+# rumur's own detection.
+RUMUR ?= rumur
+MODEL_DIR ?= $(BUILD_DIR)/murphi
+MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
+MODELS := msg pipe
+
+.PHONY: model $(addprefix model-,$(MODELS))
+
+model: $(addprefix model-,$(MODELS))
+
+$(addprefix model-,$(MODELS)): model-%:
+	@command -v $(RUMUR) >/dev/null || { echo "model-$*: rumur is not on PATH (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	$(RUMUR) --quiet --deadlock-detection off --threads $(MODEL_THREADS) \
+	  --output $(MODEL_DIR)/$*.c dv/murphi/tkv_xlate_$*.m
+	$(CC) -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
+	@start=$$(date +%s); timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 124 ]; then echo "model-$*: no result within $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  grep -q 'No error found' $(MODEL_DIR)/$*.log && [ $$rc -eq 0 ] \
+	    || { grep -v 'states explored' $(MODEL_DIR)/$*.log | tail -n 40; echo "model-$*: FAIL"; exit 1; }; \
+	  echo "model-$*: PASS, $$(grep -o '[0-9]* states, [0-9]* rules fired' $(MODEL_DIR)/$*.log) in $$seconds s"
+
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
