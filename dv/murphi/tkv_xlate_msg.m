@@ -422,62 +422,54 @@ begin
 end;
 end;
 
--- Lookup request. Port 1 has no FIFO and is picked at its acceptance, and
--- so is port 0 except in the HOLD runs. Block 3 is looked up only in the
--- WRAP runs, where it keeps an MSHR busy beside pair 1.
+-- Lookup request. A port is picked at its acceptance, except port 0 in the
+-- HOLD runs and port 1 in the STOP runs, which wait in a one-lookup FIFO.
+-- Block 3 is looked up only in the WRAP runs, where it keeps an MSHR busy
+-- beside pair 1.
 function may_send(b: block_t): boolean;
 begin
   return lookups_left > 0 & (b != 3 | mode = WRAP);
 end;
 
-ruleset b: block_t; s: slot_t do
-  rule "lookup and pick port 0"
-    mode != HOLD & may_send(b) & entry[0][s].state = FREE
+function queued(p: port_t): boolean;
+begin
+  return (p = 0 & mode = HOLD) | (p = 1 & mode = STOP);
+end;
+
+ruleset p: port_t; b: block_t; s: slot_t do
+  rule "lookup and pick"
+    !queued(p) & enable & may_send(b) & entry[p][s].state = FREE
   ==>
   begin
     lookups_left := lookups_left - 1;
-    outstanding[0] := outstanding[0] + 1;
-    fifo[0][0] := b;
-    fifo_count[0] := 1;
-    pick(0, s);
-    resolve(0, s);
+    outstanding[p] := outstanding[p] + 1;
+    fifo[p][0] := b;
+    fifo_count[p] := 1;
+    pick(p, s);
+    resolve(p, s);
   end;
 end;
 
-ruleset b: block_t do
-  rule "lookup port 0"
-    mode = HOLD & fifo_count[0] < FIFO_DEPTH & may_send(b)
+ruleset p: port_t; b: block_t do
+  rule "lookup"
+    queued(p) & fifo_count[p] < FIFO_DEPTH & may_send(b)
   ==>
   begin
     lookups_left := lookups_left - 1;
-    outstanding[0] := outstanding[0] + 1;
-    fifo[0][fifo_count[0]] := b;
-    fifo_count[0] := fifo_count[0] + 1;
-  end;
-end;
-
-ruleset b: block_t; s: slot_t do
-  rule "lookup port 1"
-    enable & entry[1][s].state = FREE & may_send(b)
-  ==>
-  begin
-    lookups_left := lookups_left - 1;
-    outstanding[1] := outstanding[1] + 1;
-    fifo[1][0] := b;
-    fifo_count[1] := 1;
-    pick(1, s);
-    resolve(1, s);
+    outstanding[p] := outstanding[p] + 1;
+    fifo[p][fifo_count[p]] := b;
+    fifo_count[p] := fifo_count[p] + 1;
   end;
 end;
 
 -- Pick into a free response entry of the port
-ruleset s: slot_t do
+ruleset p: port_t; s: slot_t do
   rule "pick"
-    enable & fifo_count[0] > 0 & entry[0][s].state = FREE
+    enable & fifo_count[p] > 0 & entry[p][s].state = FREE
   ==>
   begin
-    pick(0, s);
-    resolve(0, s);
+    pick(p, s);
+    resolve(p, s);
   end;
 end;
 
