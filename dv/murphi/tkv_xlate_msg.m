@@ -198,7 +198,7 @@ begin
   end;
 end;
 
--- MSHRs and the fill in flight that an invalidation covers turn stale
+-- MSHRs that an invalidation covers turn stale
 procedure make_stale(all_pairs: boolean; p: pair_t);
 begin
   for m: mshr_t do
@@ -262,65 +262,44 @@ begin
   end;
 end;
 
-procedure complete_from_way(p: port_t; s: slot_t);
+-- Resolve as a hit, an attached or new miss, or an unissued miss, in the
+-- step of the pick, so the pipeline's bypasses have nothing to cover here
+procedure resolve(p: port_t; s: slot_t);
 var
-  b: block_t;
+  key_pair: pair_t;
   g: gen_t;
+  placed: boolean;
 begin
-  b := entry[p][s].block;
+  key_pair := pair_of(entry[p][s].block);
   g := entry[p][s].gen;
-  for w: way_t do
-    if way_hits(w, b, g) then
-      if b = 0 then
-        complete(p, s, OK, way[w].version);
-      else
-        complete(p, s, OK, 0);
-      end;
-      victim := (w + 1) % NUM_WAYS;
+  placed := false;
+
+  if entry[p][s].hit then
+    complete(p, s, OK, entry[p][s].version);
+    placed := true;
+  end;
+
+  for m: mshr_t do
+    if !placed & mshr_live(m, key_pair, g) then
+      entry[p][s].state := WAITING;
+      entry[p][s].mshr := m;
+      placed := true;
     end;
+  end;
+
+  for m: mshr_t do
+    if !placed & mshr[m].state = MSHR_FREE then
+      take_mshr(m, key_pair, g);
+      entry[p][s].state := WAITING;
+      entry[p][s].mshr := m;
+      placed := true;
+    end;
+  end;
+
+  if !placed then
+    entry[p][s].state := UNISSUED;
   end;
 end;
-
-procedure resolve(p: port_t; s: slot_t);
-  var
-    key_pair: pair_t;
-    g: gen_t;
-    placed: boolean;
-  begin
-    key_pair := pair_of(entry[p][s].block);
-    g := entry[p][s].gen;
-    placed := false;
-
-    if entry[p][s].hit then
-      complete(p, s, OK, entry[p][s].version);
-      placed := true;
-    elsif tlb_hit(entry[p][s].block, g) then
-      complete_from_way(p, s);
-      placed := true;
-    end;
-
-    for m: mshr_t do
-      if !placed & mshr_live(m, key_pair, g) then
-        entry[p][s].state := WAITING;
-        entry[p][s].mshr := m;
-        placed := true;
-      end;
-    end;
-
-    for m: mshr_t do
-      if !placed & mshr[m].state = MSHR_FREE then
-        take_mshr(m, key_pair, g);
-        entry[p][s].state := WAITING;
-        entry[p][s].mshr := m;
-        placed := true;
-      end;
-    end;
-
-    if !placed then
-      entry[p][s].state := UNISSUED;
-    end;
-  end;
-
 
 -- Fill into the way of its key, else an invalid way, else the victim
 procedure fill_way(m: mshr_t);
@@ -473,9 +452,6 @@ ruleset p: port_t; s: slot_t do
   end;
 end;
 
--- Resolve as a hit, an attached or new miss, or an unissued miss. A miss
--- looks again at the TLB and the MSHRs, which stands for the bypasses of
--- fills and allocations made since the read.
 -- R beat: broadcast, fill and free
 procedure r_beat(m: mshr_t);
 begin
