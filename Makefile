@@ -24,10 +24,11 @@ all: ci
 
 lint: $(addprefix lint-,$(BUILDS)) lint-header
 
-# The register header must compile on its own as C
+# Each register header must compile on its own as C
 CC ?= cc
 lint-header:
 	$(CC) -fsyntax-only -Wall -Wextra -Werror -x c sw/include/tkv_regs.h
+	$(CC) -fsyntax-only -Wall -Wextra -Werror -x c sw/include/tkv_xlate_regs.h
 
 # Verilator stops on any warning, and slang does with -Werror
 $(addprefix lint-,$(BUILDS)): lint-%:

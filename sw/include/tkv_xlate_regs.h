@@ -1,0 +1,176 @@
+/* Tilefish-KVPA translation unit register map, as byte offsets from its APB base */
+#ifndef TKV_XLATE_REGS_H
+#define TKV_XLATE_REGS_H
+
+/* Identification and control */
+#define TKV_XL_REG_ID 0x000u
+#define TKV_XL_REG_PARAMS 0x004u
+#define TKV_XL_REG_TLB_PARAMS 0x008u
+#define TKV_XL_REG_CTRL 0x00Cu
+#define TKV_XL_REG_STATUS 0x010u
+#define TKV_XL_REG_IRQ_STATUS 0x014u
+#define TKV_XL_REG_IRQ_ENABLE 0x018u
+
+/* Directory access and commands */
+#define TKV_XL_REG_DIR_INDEX 0x020u
+#define TKV_XL_REG_DIR_BASE_LO 0x024u
+#define TKV_XL_REG_DIR_BASE_HI 0x028u
+#define TKV_XL_REG_DIR_CAPACITY 0x02Cu
+#define TKV_XL_REG_DIR_CTRL 0x030u
+#define TKV_XL_REG_DIR_GEN 0x034u
+#define TKV_XL_REG_INV_BLOCK 0x038u
+#define TKV_XL_REG_CMD 0x03Cu
+
+/* Counters */
+#define TKV_XL_REG_CNT_LOOKUP 0x040u
+#define TKV_XL_REG_CNT_HIT 0x044u
+#define TKV_XL_REG_CNT_MISS 0x048u
+#define TKV_XL_REG_CNT_MERGE 0x04Cu
+#define TKV_XL_REG_CNT_BUS_ERROR 0x050u
+
+/* Error log */
+#define TKV_XL_REG_ERR_LEVEL 0x060u
+#define TKV_XL_REG_ERR_DROPPED 0x064u
+#define TKV_XL_REG_ERR_INFO 0x068u
+#define TKV_XL_REG_ERR_BLOCK 0x06Cu
+#define TKV_XL_REG_ERR_POP 0x070u
+
+/* Constant reset values */
+#define TKV_XL_ID_VALUE 0x54580001u
+#define TKV_XL_CTRL_RESET 0x00000030u
+#define TKV_XL_IRQ_ENABLE_RESET 0x0u
+#define TKV_XL_COUNTER_RESET 0x0u
+#define TKV_XL_ERR_LEVEL_RESET 0x0u
+#define TKV_XL_ERR_DROPPED_RESET 0x0u
+
+/* ID, the block code and the release */
+#define TKV_XL_ID_BLOCK_SHIFT 16u
+#define TKV_XL_ID_BLOCK_MASK 0xFFFF0000u
+#define TKV_XL_ID_MAJOR_SHIFT 8u
+#define TKV_XL_ID_MAJOR_MASK 0x0000FF00u
+#define TKV_XL_ID_MINOR_SHIFT 0u
+#define TKV_XL_ID_MINOR_MASK 0x000000FFu
+#define TKV_XL_ID_BLOCK 0x5458u
+#define TKV_XL_ID_MAJOR 0u
+#define TKV_XL_ID_MINOR 1u
+
+/* PARAMS */
+#define TKV_XL_PARAMS_PORTS_M1_SHIFT 0u
+#define TKV_XL_PARAMS_PORTS_M1_MASK 0x0000000Fu
+#define TKV_XL_PARAMS_TAG_W_M1_SHIFT 4u
+#define TKV_XL_PARAMS_TAG_W_M1_MASK 0x000000F0u
+#define TKV_XL_PARAMS_SEQ_W_SHIFT 8u
+#define TKV_XL_PARAMS_SEQ_W_MASK 0x00000F00u
+#define TKV_XL_PARAMS_BLOCK_W_SHIFT 16u
+#define TKV_XL_PARAMS_BLOCK_W_MASK 0x001F0000u
+#define TKV_XL_PARAMS_ADDR_W_SHIFT 24u
+#define TKV_XL_PARAMS_ADDR_W_MASK 0x3F000000u
+
+/* TLB_PARAMS */
+#define TKV_XL_TLB_PARAMS_SETS_LOG2_SHIFT 0u
+#define TKV_XL_TLB_PARAMS_SETS_LOG2_MASK 0x0000000Fu
+#define TKV_XL_TLB_PARAMS_WAYS_SHIFT 4u
+#define TKV_XL_TLB_PARAMS_WAYS_MASK 0x000000F0u
+#define TKV_XL_TLB_PARAMS_MSHR_M1_SHIFT 8u
+#define TKV_XL_TLB_PARAMS_MSHR_M1_MASK 0x00000F00u
+#define TKV_XL_TLB_PARAMS_RSP_DEPTH_M1_SHIFT 12u
+#define TKV_XL_TLB_PARAMS_RSP_DEPTH_M1_MASK 0x0000F000u
+#define TKV_XL_TLB_PARAMS_GEN_W_SHIFT 16u
+#define TKV_XL_TLB_PARAMS_GEN_W_MASK 0x000F0000u
+
+/* CTRL */
+#define TKV_XL_CTRL_ENABLE_SHIFT 0u
+#define TKV_XL_CTRL_ENABLE_MASK 0x00000001u
+#define TKV_XL_CTRL_ARCACHE_SHIFT 4u
+#define TKV_XL_CTRL_ARCACHE_MASK 0x000000F0u
+#define TKV_XL_CTRL_ARPROT_SHIFT 8u
+#define TKV_XL_CTRL_ARPROT_MASK 0x00000700u
+
+/* STATUS */
+#define TKV_XL_STATUS_IDLE_SHIFT 0u
+#define TKV_XL_STATUS_IDLE_MASK 0x00000001u
+#define TKV_XL_STATUS_BUSY_SHIFT 1u
+#define TKV_XL_STATUS_BUSY_MASK 0x00000002u
+#define TKV_XL_STATUS_OUTSTANDING_SHIFT 8u
+#define TKV_XL_STATUS_OUTSTANDING_MASK 0x00001F00u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define TKV_XL_IRQ_BUS_ERROR_SHIFT 0u
+#define TKV_XL_IRQ_BUS_ERROR_MASK 0x00000001u
+#define TKV_XL_IRQ_PROTOCOL_SHIFT 1u
+#define TKV_XL_IRQ_PROTOCOL_MASK 0x00000002u
+#define TKV_XL_IRQ_DROPPED_SHIFT 2u
+#define TKV_XL_IRQ_DROPPED_MASK 0x00000004u
+#define TKV_XL_IRQ_CMD_DONE_SHIFT 3u
+#define TKV_XL_IRQ_CMD_DONE_MASK 0x00000008u
+#define TKV_XL_IRQ_ALL_MASK 0x0000000Fu
+
+/* Directory data registers. The width masks depend on the build. */
+#define TKV_XL_DIR_INDEX_MASK(seq_w) ((1u << (unsigned)(seq_w)) - 1u)
+#define TKV_XL_DIR_BASE_LO_MASK 0xFFFFFFC0u
+#define TKV_XL_DIR_BASE_HI_MASK(addr_w) ((1u << ((unsigned)(addr_w) - 32u)) - 1u)
+#define TKV_XL_DIR_CAPACITY_MASK(block_w) ((2u << (unsigned)(block_w)) - 1u)
+#define TKV_XL_DIR_CTRL_ENABLE_SHIFT 0u
+#define TKV_XL_DIR_CTRL_ENABLE_MASK 0x00000001u
+#define TKV_XL_DIR_GEN_MASK(gen_w) ((1u << (unsigned)(gen_w)) - 1u)
+#define TKV_XL_INV_BLOCK_MASK(block_w) ((1u << (unsigned)(block_w)) - 1u)
+#define TKV_XL_BASE_ALIGN 64u
+
+/* CMD */
+#define TKV_XL_CMD_OP_SHIFT 0u
+#define TKV_XL_CMD_OP_MASK 0x00000003u
+#define TKV_XL_CMD_KIND_SHIFT 4u
+#define TKV_XL_CMD_KIND_MASK 0x00000030u
+#define TKV_XL_CMD_OP_NONE 0u
+#define TKV_XL_CMD_OP_WRITE 1u
+#define TKV_XL_CMD_OP_READ 2u
+#define TKV_XL_CMD_OP_INVALIDATE 3u
+
+/* Invalidation kinds, in CMD.KIND and on the invalidation channel */
+#define TKV_XL_INV_PAIR 0u
+#define TKV_XL_INV_SEQ 1u
+#define TKV_XL_INV_ALL 2u
+
+/* ERR_LEVEL and ERR_DROPPED */
+#define TKV_XL_ERR_LEVEL_SHIFT 0u
+#define TKV_XL_ERR_LEVEL_MASK 0x0000000Fu
+#define TKV_XL_ERR_LOG_DEPTH 8u
+#define TKV_XL_ERR_DROPPED_SHIFT 0u
+#define TKV_XL_ERR_DROPPED_MASK 0x000000FFu
+
+/* ERR_INFO and ERR_BLOCK */
+#define TKV_XL_ERR_INFO_KIND_SHIFT 0u
+#define TKV_XL_ERR_INFO_KIND_MASK 0x00000007u
+#define TKV_XL_ERR_INFO_ID_SHIFT 4u
+#define TKV_XL_ERR_INFO_ID_MASK 0x000000F0u
+#define TKV_XL_ERR_INFO_SEQ_SHIFT 16u
+#define TKV_XL_ERR_INFO_SEQ_MASK 0x03FF0000u
+#define TKV_XL_ERR_BLOCK_SHIFT 0u
+#define TKV_XL_ERR_BLOCK_MASK 0x000FFFFFu
+
+/* ERR_POP */
+#define TKV_XL_ERR_POP_SHIFT 0u
+#define TKV_XL_ERR_POP_MASK 0x00000001u
+
+/* Error record kinds, as found in ERR_INFO */
+#define TKV_XL_ERR_NONE 0u
+#define TKV_XL_ERR_SLVERR 1u
+#define TKV_XL_ERR_DECERR 2u
+#define TKV_XL_ERR_BAD_ID 3u
+#define TKV_XL_ERR_NO_LAST 4u
+#define TKV_XL_ERR_EXOKAY 5u
+
+/* Lookup status codes */
+#define TKV_XL_ST_OK 0u
+#define TKV_XL_ST_NOT_MAPPED 1u
+#define TKV_XL_ST_RANGE 2u
+#define TKV_XL_ST_SEQ_OFF 3u
+#define TKV_XL_ST_BUS_ERROR 4u
+
+/* Block table entry */
+#define TKV_XL_ENTRY_MAPPED_SHIFT 31u
+#define TKV_XL_ENTRY_MAPPED_MASK 0x80000000u
+#define TKV_XL_ENTRY_PAGE_SHIFT 0u
+#define TKV_XL_ENTRY_PAGE_MASK 0x000FFFFFu
+
+#endif /* TKV_XLATE_REGS_H */
