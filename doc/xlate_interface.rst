@@ -136,10 +136,11 @@ Lookups and responses
 
 A lookup is accepted on a rising edge where ``i_lk_valid`` and ``o_lk_ready``
 of its port are both high. Once ``i_lk_valid`` is raised it must stay high,
-with the payload unchanged, until the lookup is accepted. ``o_lk_ready`` comes
-from a register. Each port has an input FIFO of two lookups, and
-``o_lk_ready`` is high whenever the FIFO has room for a lookup after the
-cycle's pick, so a port alone can be accepted in every cycle.
+with the payload unchanged, until the lookup is accepted. Each port has an
+input FIFO of two lookups. ``o_lk_ready`` comes from a register and does not
+depend on ``i_lk_valid``. It is high in a cycle when the port's FIFO holds at
+most one lookup after the pick and the acceptance of the edge before, so a
+port whose lookups are picked at once is accepted in every cycle.
 
 A response is taken on a rising edge where ``o_lr_valid`` and ``i_lr_ready``
 of its port are both high. It holds its payload until it is taken. Every
@@ -255,8 +256,8 @@ What the AR port shows:
   from its AR handshake until its R beat, and it presents no new read before
   its beat.
 - Every read is one beat of 8 bytes: ARLEN 0, ARSIZE 3, ARBURST INCR, ARLOCK
-  0, with ``o_axi_araddr`` the pair address of the lookup's directory entry
-  (`Block tables`_).
+  0, with ``o_axi_araddr`` the pair address (`Block tables`_) under the BASE
+  that the lookup read at its pick.
 - ARCACHE and ARPROT are the CTRL fields. A read presented from the second
   cycle after the access cycle of a CTRL write carries the new values. The AR
   payload holds while ARVALID waits for ARREADY.
@@ -324,6 +325,7 @@ Code   Name    Covers
 3      --      Reserved. The unit treats it as ALL
 =====  ======  =================================================================
 
+``i_inv_block`` is read by PAIR only and ``i_inv_seq`` by PAIR and SEQ only.
 An invalidation is accepted on the rising edge where ``i_inv_valid`` and
 ``o_inv_ready`` are both high, and its payload must hold from the rise of
 ``i_inv_valid`` until then. APB commands are invalidations too: a WRITE of a
@@ -495,9 +497,9 @@ The figures are defined as follows.
   an entry is held from the pick to the handshake 5 edges later and can be
   picked again at the edge after.
 - Hit latency: as defined in `Pipeline and pick`_. Every hit and every
-  SEQ_OFF or RANGE answer of a port that runs alone has it, and so has every
-  hit of several ports when each lookup is picked at the edge after its
-  acceptance.
+  SEQ_OFF or RANGE answer of a port that runs alone at the default RSP_DEPTH
+  has it, and so has every hit of several ports when each lookup is picked at
+  the edge after its acceptance.
 - Miss latency: for a lookup picked at the edge after its acceptance whose
   miss finds a free MSHR, with ARREADY high and no older read waiting for AR,
   the response is valid at most ``M + 8`` cycles after acceptance, and
@@ -546,7 +548,7 @@ Address  Name            Access  Contents
                                  command, reset 0
 0x024    DIR_BASE_LO     RW      Bits 31:6 of BASE, reset 0
 0x028    DIR_BASE_HI     RW      Bits ADDR_W-33:0 hold bits ADDR_W-1:32 of
-                                 BASE, reset 0
+                                 BASE, reset 0 (no bits at ADDR_W 32)
 0x02C    DIR_CAPACITY    RW      Bits BLOCK_W:0, CAPACITY, reset 0
 0x030    DIR_CTRL        RW      Bit 0 ENABLE, reset 0
 0x034    DIR_GEN         RO      Bits GEN_W-1:0, the generation returned by
