@@ -302,9 +302,10 @@ Kind   Name         Beat
 For kinds 1, 2, 4 and 5 the beat ends the read. Every lookup waiting on its
 MSHR is answered BUS_ERROR, nothing is filled and the MSHR frees, so no lookup
 waits for a beat that may never come. The next miss of that pair reads it
-again. Note that a subordinate that sent RLAST low and then sends the rest of
-its burst breaks the protocol further, and those beats are taken as responses
-of whatever read their ID names by then. Kind 3 beats are only logged.
+again. Kind 3 beats are only logged. Note that a subordinate that sent RLAST
+low and then sends the rest of its burst breaks the protocol further. The
+unit cannot tell those beats from real ones, so each is taken as the response
+of whatever read its ID names by then, or logged as BAD_ID.
 
 A beat can only name an MSHR whose AR handshake was at or before the beat's
 handshake.
@@ -341,10 +342,10 @@ therefore never be accepted at the same edge.
 
 An invalidation is done when every lookup picked before it has been answered,
 its response handshake included. Lookups that are still in their FIFOs when
-it is picked are ordered after it and are not waited for. The channel then pulses ``o_inv_done`` high
-for one cycle, and a command clears STATUS.BUSY. ``o_inv_done`` pulses only
-for the channel, once per accepted invalidation, and ``o_inv_ready`` can be
-high in the cycle of the pulse.
+it is picked are ordered after it and are not waited for. The channel then
+pulses ``o_inv_done`` high for one cycle, and a command clears STATUS.BUSY.
+``o_inv_done`` pulses only for the channel, once per accepted invalidation,
+and ``o_inv_ready`` can be high in the cycle of the pulse.
 
 Effect on the TLB and the MSHRs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,8 +607,9 @@ waiting for its response entry to complete, no MSHR is busy, no invalidation
 or command is waiting or in progress, and every counter holds all its events.
 A completed response that has not been taken does not count. STATUS.BUSY reads
 1 from the cycle after the acceptance of an invalidation or command until it
-is done. STATUS.OUTSTANDING is the number of busy MSHRs, each from its
-allocation to its R beat, as it was one cycle before the read's setup cycle.
+is done. STATUS.OUTSTANDING is the number of busy MSHRs, each counted from
+its allocation to its R beat, and it is sampled in the cycle before the setup
+cycle of the read.
 
 Directory and commands
 ~~~~~~~~~~~~~~~~~~~~~~
