@@ -197,16 +197,18 @@ Each lookup completes at a fixed point after its pick:
 - A lookup that waits for a table read (a miss) completes at the edge after
   the R handshake of that read.
 
-Responses of a port are shown one at a time, in order of completion, and
-entries that complete at the same edge in pick order. A completed response is
-valid from 2 edges after its completion at the earliest, and otherwise in the
-cycle after the response ahead of it was taken.
+Responses of a port are shown one at a time. Whenever the port's channel is
+free, the completed response of the oldest pick is shown next. A completed
+response is valid from 2 edges after its completion at the earliest, and it
+waits only for completed responses of older picks of its own port. With
+``i_lr_ready`` high a port shows a new response in every cycle in which one is
+ready to go.
 
 Latency is counted in cycles from the rising edge that accepts a lookup to the
 first rising edge at which its response is valid. A hit or an immediate error
-that is picked at the edge after its acceptance, and that finds no older
-completed response of its port waiting, therefore has a latency of exactly 6
-cycles.
+that is picked at the edge after its acceptance, and that finds no completed
+response of an older pick of its port waiting, therefore has a latency of
+exactly 6 cycles.
 
 TLB organization
 ~~~~~~~~~~~~~~~~
@@ -224,9 +226,10 @@ into SET_W bits. The tag is ``s`` together with ``i >> SET_W``. For example,
 at SET_W 6, sequence 3 has ``h = 0b110000`` (48), and its pair 5 (blocks 10
 and 11) goes to set ``5 ^ 48 = 53``.
 
-A fill takes the way that already holds the same sequence and pair, in any
-generation, if there is one, then the lowest-numbered invalid way, and
-otherwise the victim of the set's pseudo-LRU state. With two ways the state is
+A fill takes the way that held the same sequence and pair, in any generation,
+when the miss that started the read looked at the set, if there was one. It
+otherwise takes the lowest-numbered invalid way, and otherwise the victim of
+the set's pseudo-LRU state. With two ways the state is
 one bit that names the way not used last. With four ways it is a tree of three
 bits, where the root names the pair of ways not used last and the bit of each
 pair names its way not used last. Every hit and every fill points the bits on
@@ -244,10 +247,11 @@ miss against the MSHRs, so lookups of the same pair share one read.
   its R beat. Such a miss is a merged miss.
 - Otherwise, when an MSHR is free, the miss takes it, and the MSHR presents
   its read on AR.
-- Otherwise, when every MSHR is busy, the miss stays unissued in its response
-  entry with its key. When an MSHR frees (at its R beat), the oldest unissued
-  miss takes it, and every other unissued miss with the same key attaches to
-  it in the same cycle.
+- Otherwise, when every MSHR is busy, or when older unissued misses wait, the
+  miss stays unissued in its response entry with its key. Unissued misses take
+  MSHRs as they become free, oldest first, one per cycle. When one takes an
+  MSHR, every other unissued miss with the same key attaches to it in the same
+  cycle.
 
 What the AR port shows:
 
@@ -359,8 +363,9 @@ Every sequence has a generation of GEN_W bits, 0 after reset.
 - PAIR makes the way that holds the pair invalid and every MSHR of the pair
   stale.
 
-A stale MSHR keeps its read and still answers the lookups that waited on it
-before it became stale, but no new lookup attaches to it and it never fills.
+A stale MSHR keeps its read and still answers the lookups that wait on it,
+but it never fills, and no lookup picked after the invalidation attaches to
+it.
 The generation can be read back with the READ command, and nothing else
 depends on it outside the unit.
 
@@ -504,21 +509,23 @@ The figures are defined as follows.
 - Miss latency: for a lookup picked at the edge after its acceptance whose
   miss finds a free MSHR, with ARREADY high and no older read waiting for AR,
   the response is valid at most ``M + 8`` cycles after acceptance, and
-  exactly ``M + 8`` when no older completed response of its port is
-  waiting.
+  exactly ``M + 8`` when no completed response of an older pick of its port
+  is waiting.
   Cycles in which ARVALID waits for ARREADY add to it. A merged miss is valid
-  3 edges after the R handshake of its read when no older completed response
-  of its port is waiting.
+  3 edges after the R handshake of its read when no completed response of an
+  older pick of its port is waiting.
 - Hits while reads are outstanding: no stage stalls for a miss. A hit picked
   while every MSHR is busy has the hit latency of a hit picked at the same
   edge with every MSHR free.
-- Invalidation done: with ``h`` the last response handshake of a lookup
-  accepted before the invalidation's acceptance edge ``t``, the done edge
-  ``d`` is at most ``max(t + 6, h + 4)``, and at most ``t + 6`` when no
-  lookup accepted before ``t`` is unanswered. The same bound of ``t + 6``
-  holds while CTRL.ENABLE is 0 once every picked lookup has been answered,
-  whatever the FIFOs hold. ``d`` is always later than the response handshake
-  of every lookup that was picked before the invalidation.
+- Invalidation done: with ``t`` the invalidation's acceptance edge and ``h``
+  the last response handshake of a lookup picked before it, the done edge
+  ``d`` is at most ``max(t, h) + 4``. A testbench cannot see picks, but every
+  lookup picked before the invalidation was accepted before ``t``, so it can
+  take ``h`` as the last handshake of those lookups. With none unanswered,
+  ``d`` is at most ``t + 4``, and so it is while CTRL.ENABLE is 0 once every
+  picked lookup has been answered, whatever the FIFOs hold. ``d`` is always
+  later than the response handshake of every lookup picked before the
+  invalidation.
 
 Registers
 ---------
