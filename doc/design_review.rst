@@ -783,3 +783,92 @@ Sixth review
        nothing is accepted before the pool is built.
      - Every reset of ``make test``
 
+Translation unit
+----------------
+
+The plan of the translation unit was reviewed before any of its RTL was
+written, by reviewers who had no part in it and read only the requirements and
+the plan. Rows X1 to X5 are their findings. Each fix is described in
+``xlate_architecture.rst``. The directed tests named below belong to the
+translation unit's test plan and have not been written yet, so no row is
+covered by a test so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Port 0's consumer holds its response ready low while ports 0 and 1
+       send hits. The round robin looked only at a shared park buffer, so
+       port 0 kept being picked and its hits were parked. After about 16
+       picks the buffer held only port 0's answers and no port could send.
+       Woken misses of port 0 that found its FIFO full kept their MSHRs, and
+       eight of them held every MSHR. Eight cold pairs at the default sizes
+       also filled the 16 park entries and stopped hits while NUM_MSHR reads
+       were outstanding.
+     - High
+     - Each port owns RSP_DEPTH response entries, taken at the pick and
+       freed at the response handshake, and the round robin only picks a
+       port with a free entry. Hits, errors and misses complete in their own
+       entry, and the R beat completes every waiting entry in one cycle, so
+       an MSHR frees at its beat and no answer waits for space. There is no
+       shared park buffer.
+     - ``test_xl_stalled_port_keeps_others`` (directed, not yet written)
+   * - X2
+     - Blocks 2i and 2i+1 accepted on consecutive cycles. L1 allocated MSHR
+       M1 in resolve while L2 was in compare and saw no MSHR, so L2
+       allocated M2. Two identical reads went out and two ways of one set
+       filled with the same key.
+     - High
+     - Compare matches against the MSHR being allocated in the same cycle.
+       A lookup that latched its set at the edge of a fill takes the fill's
+       word from the fill register, and a lookup that matches an MSHR in the
+       cycle of its broadcast takes the broadcast data. A fill writes the way
+       that held its pair when the miss looked. At most one non-stale MSHR
+       and one valid way of the current generation per pair.
+     - ``test_xl_adjacent_blocks_one_read`` (directed, not yet written)
+   * - X3
+     - GEN_W 2, generation 3, every MSHR busy, lookup U of (s, 10) unissued
+       with key generation 3. A sequence invalidation wraps the generation
+       to 0 and invalidates everything, but U is in no MSHR. U then takes a
+       fresh MSHR and fills a way with generation 3. Software remaps block
+       10, frees page X and invalidates s three more times, so the
+       generation reaches 3 again without a wrap, and a later lookup hits the
+       old way and gets X.
+     - High
+     - A fill is written only when its key's generation equals the
+       sequence's current generation, checked as it will be after the edge
+       of the fill. Only one invalidation is in progress at a time, and an
+       invalidation is not done while a lookup picked before it is
+       outstanding, so the generation cannot come back to U's value before
+       U's read has answered and dropped its fill.
+     - ``test_xl_generation_wrap_unissued`` (directed, not yet written)
+   * - X4
+     - CTRL.ENABLE is cleared to reprogram the directory while accepted
+       lookups sit in the input FIFOs. A directory write is an invalidation
+       of its sequence, and its old-epoch count included those lookups,
+       which cannot leave while ENABLE is 0. BUSY never cleared, every later
+       command returned PSLVERR and the invalidation channel hung.
+     - Medium
+     - The epoch bit is taken at the pick, and a waiting invalidation or
+       command is picked ahead of every lookup. Lookups still in their FIFOs
+       are of the new epoch and are not waited for, so an invalidation
+       completes while the FIFOs are held.
+     - ``test_xl_invalidate_while_disabled`` (directed, not yet written)
+   * - X5
+     - Every MSHR busy, blocks 20 and 21 of s on consecutive cycles, both in
+       one pair. L1 goes unissued in resolve while L2 compares. Next cycle
+       an R beat frees MSHR 3 and L1 takes it, but L2, now in resolve, did
+       not see that allocation and goes unissued too. It later takes
+       another MSHR and reads the same pair again.
+     - Medium
+     - Compare and resolve both match against the key that the unissued
+       queue's taker allocates in the same cycle, so L2 attaches to MSHR 3.
+       A miss in resolve never allocates while an unissued miss waits, so
+       at most one MSHR is allocated per cycle.
+     - ``test_xl_unissued_take_attaches`` (directed, not yet written)
