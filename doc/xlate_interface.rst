@@ -195,7 +195,9 @@ Each lookup completes at a fixed point after its pick:
 
 - A TLB hit, SEQ_OFF and RANGE complete 3 edges after the pick.
 - A lookup that waits for a table read (a miss) completes at the edge after
-  the R handshake of that read.
+  the R handshake of that read, or 3 edges after its pick if that is later.
+  The second case is a lookup that reaches its read's MSHR in the cycle of
+  the R beat.
 
 Responses of a port are shown one at a time. Whenever the port's channel is
 free, the completed response of the oldest pick is shown next. A completed
@@ -280,9 +282,10 @@ same cycle. The MSHR then writes the pair into the TLB (a fill), except when:
 
 The MSHR frees at its beat, whether or not it fills.
 
-A lookup that misses while an MSHR is free, and whose read finds ARREADY high
-and no older read waiting for AR, is presented on AR from the edge 4 cycles
-after its acceptance, so the AR handshake is at edge ``a+5``. With the read's
+A lookup that is picked at the edge after its acceptance and misses while an
+MSHR is free, and whose read finds ARREADY high and no older read waiting for
+AR, is presented on AR from the edge 4 cycles after its acceptance, so the AR
+handshake is at edge ``a+5``. With the read's
 memory latency ``M`` counted from the AR handshake to the R handshake, its
 response is valid at edge ``a + M + 8``.
 
@@ -565,10 +568,10 @@ Address  Name            Access  Contents
                                  command, reset 0
 0x03C    CMD             RW      Bits 1:0 OP, bits 5:4 KIND. Reads as zero
 0x040    CNT_LOOKUP      RW      Lookups picked
-0x044    CNT_HIT         RW      Lookups answered from the TLB
-0x048    CNT_MISS        RW      Lookups that waited for a table read
-0x04C    CNT_MERGE       RW      Misses that started no read of their own
-0x050    CNT_BUS_ERROR   RW      R beats that made an error record
+0x044    CNT_HIT         RW      Hits
+0x048    CNT_MISS        RW      Misses
+0x04C    CNT_MERGE       RW      Merged misses
+0x050    CNT_BUS_ERROR   RW      R beats of an error kind
 0x060    ERR_LEVEL       RO      Bits 3:0, records in the error log
 0x064    ERR_DROPPED     RW      Bits 7:0, records that found the log full,
                                  saturating at 255
@@ -614,9 +617,9 @@ waiting for its response entry to complete, no MSHR is busy, no invalidation
 or command is waiting or in progress, and every counter holds all its events.
 A completed response that has not been taken does not count. STATUS.BUSY reads
 1 from the cycle after the acceptance of an invalidation or command until it
-is done. STATUS.OUTSTANDING is the number of busy MSHRs, each counted from
-its allocation to its R beat, and it is sampled in the cycle before the setup
-cycle of the read.
+is done. STATUS.OUTSTANDING is the number of reads outstanding (AR handshake
+done, R beat not yet taken), sampled in the cycle before the setup cycle of
+the read.
 
 Directory and commands
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -645,8 +648,8 @@ CMD_DONE interrupt.
 
 These writes return ``o_pslverr`` high and change nothing:
 
-- a write to CMD, DIR_INDEX, the data registers or INV_BLOCK while BUSY reads
-  1,
+- a write to CMD, DIR_INDEX, the data registers or INV_BLOCK while BUSY is 1
+  in its access cycle,
 - a write to CMD with OP 3 and KIND 3.
 
 A CAPACITY above 2^BLOCK_W acts as 2^BLOCK_W. A READ of an entry that was not
@@ -655,6 +658,13 @@ BASE and CAPACITY.
 
 Counters
 ~~~~~~~~
+
+CNT_LOOKUP counts every lookup at its pick. CNT_HIT counts the lookups
+answered from the TLB. CNT_MISS counts the lookups answered from a table read,
+merged or not, and CNT_MERGE those of them that started no read of their own,
+including a lookup that reached its read's MSHR in the cycle of the R beat.
+CNT_BUS_ERROR counts the R beats of kinds 1 to 5, whether or not the error log
+had room.
 
 The five counters are 32 bits wide and wrap. They are exact whenever
 STATUS.IDLE reads 1, and otherwise may lag their events by a few cycles. A
@@ -667,7 +677,9 @@ At idle the counters satisfy these identities, which a testbench can check:
 - CNT_LOOKUP equals CNT_HIT plus CNT_MISS plus the lookups answered SEQ_OFF
   or RANGE.
 - CNT_MISS minus CNT_MERGE equals the number of AR handshakes.
-- CNT_BUS_ERROR equals the number of R beats of kinds 1 to 5.
+- CNT_BUS_ERROR equals the number of R beats of kinds 1 to 5, which is the
+  number of records logged plus ERR_DROPPED while ERR_DROPPED has not
+  saturated and no record was popped.
 
 Error log
 ~~~~~~~~~
