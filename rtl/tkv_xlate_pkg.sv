@@ -93,6 +93,7 @@ package tkv_xlate_pkg;
   typedef logic [TKV_XL_PAGE_W-1:0] xl_page_t;
   typedef logic [TKV_XL_MSHR_W-1:0] xl_mshr_t;
   typedef logic [TKV_XL_PORT_W-1:0] xl_port_t;
+  typedef logic [TKV_XL_ADDR_W_MAX-TKV_XL_PAIR_BYTES_W-1:0] xl_pair_addr_t;
 
   // Lookup status codes
   typedef enum logic [TKV_XL_STATUS_W-1:0] {
@@ -128,6 +129,25 @@ package tkv_xlate_pkg;
     XL_ERR_NO_LAST = 3'd4,
     XL_ERR_EXOKAY  = 3'd5
   } xl_err_kind_e;
+
+  // Item in the pick register and down the pipeline
+  typedef enum logic [2:0] {
+    XL_ITEM_LOOKUP = 3'd0,
+    XL_ITEM_PAIR   = 3'd1,
+    XL_ITEM_SEQ    = 3'd2,
+    XL_ITEM_ALL    = 3'd3,
+    XL_ITEM_WRITE  = 3'd4,
+    XL_ITEM_READ   = 3'd5
+  } xl_item_e;
+
+  // Response entry states
+  typedef enum logic [2:0] {
+    XL_RSP_FREE     = 3'd0,
+    XL_RSP_PIPE     = 3'd1,
+    XL_RSP_WAIT     = 3'd2,
+    XL_RSP_UNISSUED = 3'd3,
+    XL_RSP_DONE     = 3'd4
+  } xl_rsp_state_e;
 
   // Block table entry in memory
   typedef struct packed {
