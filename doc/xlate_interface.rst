@@ -146,7 +146,8 @@ A response is taken on a rising edge where ``o_lr_valid`` and ``i_lr_ready``
 of its port are both high. It holds its payload until it is taken. Every
 accepted lookup gets exactly one response, on its own port. Responses of one
 port can leave in any order and are matched to lookups by tag, so a requester
-must keep its tags unique among its lookups that have not been answered.
+must keep its tags unique among its lookups that have not been answered. The
+unit does not check tags.
 
 Status codes
 ~~~~~~~~~~~~
@@ -457,10 +458,12 @@ Reset
 ``i_rst_n`` is registered once before it reaches the logic. Let ``L`` be the
 first edge at which ``i_rst_n`` is sampled low. From the cycle after ``L``,
 ``o_lk_ready``, ``o_lr_valid``, ``o_inv_ready``, ``o_inv_done`` and
-``o_axi_arvalid`` are low, and every other output has its reset value from the
-cycle after ``L + 1``. The logic is reset at every edge from ``L + 1`` to the
-first edge after the last edge at which ``i_rst_n`` is low. One edge with
-``i_rst_n`` low is enough for a reset.
+``o_axi_arvalid`` are low, and from the cycle after ``L + 1`` ``o_irq`` is
+low and the APB outputs are those of an idle slave. The logic is reset at
+every edge from ``L + 1`` to the first edge after the last edge at which
+``i_rst_n`` is low. One edge with ``i_rst_n`` low is enough for a reset.
+``o_lr_tag``, ``o_lr_status``, ``o_lr_page`` and the AR payload have no reset
+value and are undefined while their valid is low.
 
 A reset discards every lookup, response, invalidation, command and read in
 flight, every TLB way and every directory entry's enable and generation. The
@@ -677,9 +680,9 @@ At idle the counters satisfy these identities, which a testbench can check:
 - CNT_LOOKUP equals CNT_HIT plus CNT_MISS plus the lookups answered SEQ_OFF
   or RANGE.
 - CNT_MISS minus CNT_MERGE equals the number of AR handshakes.
-- CNT_BUS_ERROR equals the number of R beats of kinds 1 to 5, which is the
-  number of records logged plus ERR_DROPPED while ERR_DROPPED has not
-  saturated and no record was popped.
+- CNT_BUS_ERROR equals the number of R beats of kinds 1 to 5. Until a record
+  is popped, a counter is cleared or ERR_DROPPED saturates, that is also
+  ERR_LEVEL plus ERR_DROPPED.
 
 Error log
 ~~~~~~~~~

@@ -93,6 +93,8 @@ package tkv_xlate_pkg;
   typedef logic [TKV_XL_PAGE_W-1:0] xl_page_t;
   typedef logic [TKV_XL_MSHR_W-1:0] xl_mshr_t;
   typedef logic [TKV_XL_PORT_W-1:0] xl_port_t;
+
+  // Pair address without its three zero bits
   typedef logic [TKV_XL_ADDR_W_MAX-TKV_XL_PAIR_BYTES_W-1:0] xl_pair_addr_t;
 
   // Lookup status codes
