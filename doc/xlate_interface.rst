@@ -12,9 +12,8 @@ page indices.
 
 This page is everything that can be seen at the ports and registers. It is
 written so that a testbench and a reference model can be built from it alone.
-A lookup that is legal under the rules of `Legal answers`_ is correct,
-whatever the TLB held, so a model does not need to predict hits, misses or
-evictions.
+Any answer allowed by `Legal answers`_ is correct, whatever the TLB held, so
+a model does not need to predict hits, misses or evictions.
 
 Parameters
 ----------
