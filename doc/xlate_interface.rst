@@ -182,7 +182,9 @@ A lookup accepted at edge ``a`` can be picked at edge ``a+1`` at the
 earliest. It waits in its FIFO behind older lookups of its port, behind
 lookups of other ports that the round robin takes first, behind invalidations
 and commands, while its port has no free response entry, and while
-CTRL.ENABLE is 0.
+CTRL.ENABLE is 0. A lookup is picked at edge ``p`` only if CTRL.ENABLE is 1 in
+the cycle that ends at ``p``. An invalidation or command accepted at edge
+``t`` is picked at exactly ``t+1``.
 
 Each port owns RSP_DEPTH response entries. A lookup takes one at its pick and
 gives it back at its response handshake, and a pick at the edge after that
@@ -207,10 +209,10 @@ waits only for completed responses of older picks of its own port. With
 ready to go.
 
 Latency is counted in cycles from the rising edge that accepts a lookup to the
-first rising edge at which its response is valid. A hit or an immediate error
-that is picked at the edge after its acceptance, and that finds no completed
-response of an older pick of its port waiting, therefore has a latency of
-exactly 6 cycles.
+first rising edge at which its response is valid. No response is valid
+before ``a+6``, and a hit or an immediate error that is picked at the edge
+after its acceptance, and that finds no completed response of an older pick
+of its port waiting, has a latency of exactly 6 cycles.
 
 TLB organization
 ~~~~~~~~~~~~~~~~
@@ -260,7 +262,8 @@ What the AR port shows:
 - ``o_axi_arid`` is the index of the MSHR, so at most NUM_MSHR reads are
   outstanding and the IDs of outstanding reads differ. An MSHR is outstanding
   from its AR handshake until its R beat, and it presents no new read before
-  its beat.
+  its beat. An ID whose read ended with the R handshake at edge ``r`` is
+  presented again from the cycle that starts at ``r+2`` at the earliest.
 - Every read is one beat of 8 bytes: ARLEN 0, ARSIZE 3, ARBURST INCR, ARLOCK
   0, with ``o_axi_araddr`` the pair address (`Block tables`_) under the BASE
   that the lookup read at its pick.
@@ -381,10 +384,13 @@ whose pair is ``b >> 1``. Let a lookup ``L`` be accepted at edge ``a``, with
 its response first valid at edge ``v`` and taken at edge ``h``. Number the
 covering invalidations in acceptance order, invalidation ``k`` accepted at
 edge ``t_k`` and done at edge ``d_k``, the edge that samples ``o_inv_done``
-high. For a command a testbench can take ``d_k`` as the edge that ends the
-setup cycle of the first STATUS read that returns BUSY 0, which is never
-earlier than the true done. Reset counts as invalidation 0, with ``t_0`` and
-``d_0`` the last reset edge.
+high, or for a command the edge that starts the first cycle in which BUSY
+reads 0. A testbench that sees a command's done only through the registers
+can take as ``d_k`` any later edge at which it has seen BUSY at 0: the end of
+the setup cycle of a STATUS read that returns BUSY 0, the end of the access
+cycle of a write that BUSY would have refused, or the acceptance of the next
+invalidation. Reset counts as invalidation 0, with ``t_0`` and ``d_0`` the
+first edge at which ``i_rst_n`` is sampled high.
 
 ``L`` may be answered under any invalidation ``k`` from ``first`` to ``last``:
 
@@ -403,8 +409,14 @@ are:
 - Otherwise the half ``b & 1`` of a read of the pair address of ``b`` under
   that entry's BASE, whose AR handshake is after ``t_k`` and whose R beat is
   before ``v``. A beat with OKAY and RLAST high gives OK with the entry's PAGE
-  when MAPPED is 1, and NOT_MAPPED when it is 0. A beat of kind 1, 2, 4 or 5
-  gives BUS_ERROR.
+  when MAPPED is 1. NOT_MAPPED and BUS_ERROR come only from a beat after
+  ``a``, because neither is ever cached: a beat with OKAY and RLAST high gives
+  NOT_MAPPED when MAPPED is 0, and a beat of kind 1, 2, 4 or 5 gives
+  BUS_ERROR.
+
+The unit does not tell sequences apart by address, and tables may overlap. A
+read of the same address made for another sequence is then as good a source
+as one made for ``s``.
 
 In words: a lookup accepted before an invalidation may see the old or the new
 translation, a lookup accepted in or after the invalidation's acceptance cycle
@@ -617,9 +629,9 @@ than answered SEQ_OFF.
 STATUS.IDLE reads 1 when every input FIFO is empty, no picked lookup is
 waiting for its response entry to complete, no MSHR is busy, no invalidation
 or command is waiting or in progress, and every counter holds all its events.
-A completed response that has not been taken does not count. STATUS.BUSY reads
-1 from the cycle after the acceptance of an invalidation or command until it
-is done. STATUS.OUTSTANDING is the number of reads outstanding (AR handshake
+A completed response that has not been taken does not count. STATUS.BUSY is 1
+from the cycle after the acceptance of an invalidation or command to the cycle
+before it is done, and 0 from the cycle of the ``o_inv_done`` pulse. STATUS.OUTSTANDING is the number of reads outstanding (AR handshake
 done, R beat not yet taken), sampled in the cycle before the setup cycle of
 the read.
 
@@ -642,8 +654,8 @@ OP   Name        Action
 ===  ==========  ==================================================================
 
 A command is accepted at the end of its access cycle and takes the data
-registers as they are then. STATUS.BUSY reads 1 from the next cycle until the
-command is done. WRITE and INVALIDATE are done like any invalidation, and
+registers as they are then. A CMD write with ``i_pstrb`` bit 0 low starts
+nothing. STATUS.BUSY is 1 from the next cycle until the command is done. WRITE and INVALIDATE are done like any invalidation, and
 READ is done at most 6 cycles after its access cycle, with the data registers
 loaded by the time BUSY reads 0. Software polls BUSY, or waits for the
 CMD_DONE interrupt.
@@ -670,7 +682,7 @@ had room.
 
 The five counters are 32 bits wide and wrap. They are exact whenever
 STATUS.IDLE reads 1, and otherwise may lag their events by a few cycles. A
-write with ``i_pstrb`` bit 0 set clears a counter. A counter should be cleared
+write with ``i_pstrb`` bit 0 set clears a counter, whatever the data. A counter should be cleared
 while STATUS.IDLE reads 1, because events that are still on their way to the
 counter at the write may be counted after the clear.
 
@@ -687,24 +699,30 @@ Error log
 ~~~~~~~~~
 
 Every R beat that matches a row of `Bus and protocol errors`_ leaves one
-record in the error log, a FIFO of 8 records. A record that finds the log
-full is dropped and counted in ERR_DROPPED. A pop that takes effect in the
-cycle in which a record arrives makes room for it first, and a record dropped
-in the cycle of a write to ERR_DROPPED is counted after the clear. A write to
-ERR_DROPPED with ``i_pstrb`` bit 0 set clears it.
+record in the error log, a FIFO of 8 records. The record of a beat taken at
+edge ``r`` arrives at edge ``r+1``, so a read whose setup cycle starts at
+``r+1`` sees it. A record that finds the log full is dropped and counted in
+ERR_DROPPED. A pop whose access cycle ends at the edge at which a record
+arrives makes room for it first, and a record dropped at the edge of a write
+to ERR_DROPPED is counted after the clear. A write to ERR_DROPPED with
+``i_pstrb`` bit 0 set clears it, whatever the data.
 
 ERR_INFO shows the oldest record's kind, the RID of the beat and the sequence
 of its MSHR, and ERR_BLOCK the even block of the MSHR's pair. A BAD_ID record
-has SEQ and BLOCK zero. Both registers read as zero when the log is empty, and
-a write of ERR_POP with bit 0 set moves on to the next record. Records keep
-the order of their beats.
+has SEQ and BLOCK zero. Both registers read as zero when the log is empty. A
+write of ERR_POP with ``i_pstrb`` bit 0 and data bit 0 set moves on to the
+next record, and on an empty log it does nothing and returns no error.
+Records keep the order of their beats.
 
 Interrupt
 ~~~~~~~~~
 
-IRQ_STATUS collects events. A bit is set in the cycle of its event and stays
-set until software writes 1 to it. An event in the same cycle as the write
-wins, and the bit stays set.
+IRQ_STATUS collects events. A bit is set at the edge of its event and stays
+set until software writes 1 to it. An event at the edge that ends the write's
+access cycle wins, and the bit stays set. The event of an R beat taken at edge
+``r`` is at ``r+1``, with its record, so a read whose setup cycle starts at
+``r+1`` sees the bit. CMD_DONE is set at the edge that starts the first cycle
+in which BUSY reads 0 after a command.
 
 ===  ==========  ==============================================================
 Bit  Name        Event
@@ -716,5 +734,8 @@ Bit  Name        Event
 ===  ==========  ==============================================================
 
 The error bits are set by the beat whether or not the log has room.
-``o_irq`` comes from a register and is high when any bit is set in both
-IRQ_STATUS and IRQ_ENABLE, one cycle after that is true.
+``o_irq`` comes from a register and is high in the cycle after a cycle in
+which some bit is set in both IRQ_STATUS and IRQ_ENABLE. For the beat above,
+``o_irq`` is high from the cycle that starts at ``r+2``, and after a clear
+whose access cycle ends at ``w`` it is low from the cycle that starts at
+``w+1``, unless another bit is still enabled and set.
