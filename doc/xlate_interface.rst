@@ -631,9 +631,9 @@ waiting for its response entry to complete, no MSHR is busy, no invalidation
 or command is waiting or in progress, and every counter holds all its events.
 A completed response that has not been taken does not count. STATUS.BUSY is 1
 from the cycle after the acceptance of an invalidation or command to the cycle
-before it is done, and 0 from the cycle of the ``o_inv_done`` pulse. STATUS.OUTSTANDING is the number of reads outstanding (AR handshake
-done, R beat not yet taken), sampled in the cycle before the setup cycle of
-the read.
+before it is done, and 0 from the cycle of the ``o_inv_done`` pulse.
+STATUS.OUTSTANDING is the number of reads outstanding (AR handshake done, R
+beat not yet taken), sampled in the cycle before the setup cycle of the read.
 
 Directory and commands
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -655,10 +655,10 @@ OP   Name        Action
 
 A command is accepted at the end of its access cycle and takes the data
 registers as they are then. A CMD write with ``i_pstrb`` bit 0 low starts
-nothing. STATUS.BUSY is 1 from the next cycle until the command is done. WRITE and INVALIDATE are done like any invalidation, and
-READ is done at most 6 cycles after its access cycle, with the data registers
-loaded by the time BUSY reads 0. Software polls BUSY, or waits for the
-CMD_DONE interrupt.
+nothing. STATUS.BUSY is 1 from the next cycle until the command is done. WRITE
+and INVALIDATE are done like any invalidation, and READ is done at most 6
+cycles after its access cycle, with the data registers loaded by the time BUSY
+reads 0. Software polls BUSY, or waits for the CMD_DONE interrupt.
 
 These writes return ``o_pslverr`` high and change nothing:
 
@@ -682,9 +682,9 @@ had room.
 
 The five counters are 32 bits wide and wrap. They are exact whenever
 STATUS.IDLE reads 1, and otherwise may lag their events by a few cycles. A
-write with ``i_pstrb`` bit 0 set clears a counter, whatever the data. A counter should be cleared
-while STATUS.IDLE reads 1, because events that are still on their way to the
-counter at the write may be counted after the clear.
+write with ``i_pstrb`` bit 0 set clears a counter, whatever the data. A
+counter should be cleared while STATUS.IDLE reads 1, because events that are
+still on their way to the counter at the write may be counted after the clear.
 
 At idle the counters satisfy these identities, which a testbench can check:
 
