@@ -469,12 +469,13 @@ Reset
 ``i_rst_n`` is registered once before it reaches the logic. Let ``L`` be the
 first edge at which ``i_rst_n`` is sampled low. From the cycle after ``L``,
 ``o_lk_ready``, ``o_lr_valid``, ``o_inv_ready``, ``o_inv_done`` and
-``o_axi_arvalid`` are low, and from the cycle after ``L + 1`` ``o_irq`` is
-low and the APB outputs are those of an idle slave. The logic is reset at
-every edge from ``L + 1`` to the first edge after the last edge at which
-``i_rst_n`` is low. One edge with ``i_rst_n`` low is enough for a reset.
-``o_lr_tag``, ``o_lr_status``, ``o_lr_page`` and the AR payload have no reset
-value and are undefined while their valid is low.
+``o_axi_arvalid`` are low, and from the cycle after ``L + 1`` ``o_irq`` and
+``o_pslverr`` are low and ``o_pready`` is known. ``o_prdata`` is undefined
+outside the access cycle of a read. The logic is reset at every edge from ``L
++ 1`` to the first edge after the last edge at which ``i_rst_n`` is low. One
+edge with ``i_rst_n`` low is enough for a reset. ``o_lr_tag``,
+``o_lr_status``, ``o_lr_page`` and the AR payload have no reset value and are
+undefined while their valid is low.
 
 A reset discards every lookup, response, invalidation, command and read in
 flight, every TLB way and every directory entry's enable and generation. The
