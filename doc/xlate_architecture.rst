@@ -270,8 +270,9 @@ State changes are applied at the end of the item's read stage:
 - ALL clears every valid bit and marks every MSHR stale.
 - SEQ adds 1 to the generation. On the wrap to 0 it also does what ALL does.
 - PAIR marks the MSHRs of its key stale. It then reads its set, compares its
-  tag in compare (any generation) and clears the matching valid bit at the end
-  of resolve, and its guard covers the lookup behind it in the meantime.
+  tag in compare (any generation, with the same fill bypass as a lookup) and
+  clears the matching valid bit at the end of resolve, and its guard covers
+  the lookup behind it in the meantime.
 - WRITE writes the directory RAM word and the enable bit and steps the
   generation like SEQ.
 - READ reads the directory word, the enable and the generation, and loads the
