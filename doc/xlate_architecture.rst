@@ -85,11 +85,11 @@ edge ``a`` and picked at once is in the pick register from ``a+1``.
 ========  ===================  ===============================================================
 Stage     Cycle                Work
 ========  ===================  ===============================================================
-Pick      ``a`` to ``a+1``     Round robin, payload mux, set index, entry, epoch
+Pick      ``a`` to ``a+1``     Round robin, payload mux, set index, entry, epoch. An
+                               invalidation applies its state change at the pick edge
 Read      ``a+1`` to ``a+2``   Set index to every way RAM and sequence to the directory RAM.
                                Enable and generation flops of the sequence read and
-                               registered. An invalidation applies its state change at the
-                               end of this stage
+                               registered
 Compare   ``a+2`` to ``a+3``   RAM words out. Per way: tag and generation compare, valid
                                flop (read now), half mapped. Fill bypass, PAIR guard, enable
                                and range checks, MSHR match with the allocation of this cycle
@@ -124,8 +124,9 @@ Resolve takes exactly one of these paths:
 - Miss with a match: the entry waits on the matched MSHR (merged).
 - Miss with the broadcast of its MSHR in this cycle, or data captured from a
   broadcast in compare: the entry completes with that data, like a hit.
-- Miss, no unissued miss waiting and an MSHR free: the lowest free MSHR takes
-  the key, the pair address and the way hint, and the read is queued for AR.
+- Miss, no unissued miss waiting and an MSHR free, counting the one that this
+  cycle's beat frees: the lowest such MSHR takes the key, the pair address
+  and the way hint, and the read is queued for AR.
 - Otherwise the entry goes unissued with its key, address and way hint, and
   its index is pushed into the unissued queue.
 
@@ -151,9 +152,16 @@ taker (the first live slot from the head, with its key) is kept in a
 register. In a cycle with a free MSHR and a valid taker, the taker gets the
 lowest free MSHR, and every unissued entry whose key equals the taker's
 attaches to the same MSHR and is counted as merged. The slots of all of them
-die, and the taker register is refreshed from the remaining live slots. The
-refresh may leave one cycle without a taker, which costs a cycle of MSHR use
-and nothing else.
+die, and the taker register is refreshed in the same cycle from the live
+slots that remain, or loaded with the miss that resolve pushes into an empty
+queue. No unissued miss is therefore left beside a free MSHR at the end of a
+cycle.
+
+The free mask that both allocators use includes the MSHR whose beat is
+decoded in this cycle, so an MSHR freed by a beat can be taken again in the
+same cycle. The entries that wait on its old read are completed by the
+broadcast, and the entries that attach to its new read are written by the
+allocation, so the two never touch the same entry.
 
 AR issue
 ~~~~~~~~
@@ -179,7 +187,8 @@ in the next cycle, the broadcast cycle. Let the beat be taken at edge ``R``.
 - Fill: for a clean beat with a mapped half, the MSHR writes the way word and
   sets the valid bit at ``R+1``, unless it is stale, its generation differs
   from the sequence's, or either of these becomes true at that same edge.
-- The MSHR frees at ``R+1``.
+- The MSHR is free for allocation in the broadcast cycle itself, and a new
+  occupant is written at ``R+1``. Its read can be presented from ``R+1``.
 
 The fill way is the hint, then the lowest invalid way, then the pseudo-LRU
 victim, all from flops. The output registers take the broadcast entries from
@@ -204,7 +213,9 @@ the macro returns the old word                   compare then takes the fill's w
                                                  used in that case, whatever the macro returns
 A lookup in compare or resolve matches an MSHR   The lookup takes the broadcast data, captured
 in the cycle of its broadcast, so the MSHR is    in compare or written in resolve, and completes
-free by the time the lookup would attach         as if it had waited on the MSHR
+free, or already holds a new read, by the time   as if it had waited on the MSHR. A compare
+the lookup would attach                          match in that cycle is never carried to resolve
+                                                 as an MSHR index
 A miss in compare sees no MSHR, while the miss   Compare matches against the key being
 ahead of it allocates one in resolve in the      allocated in this cycle, by resolve or by the
 same cycle (two reads of one pair)               unissued taker, as well as every busy MSHR
@@ -219,9 +230,10 @@ generation, at the edge of that MSHR's fill      they will be after the edge, so
                                                  dropped and the ALL clear is never undone
 A PAIR clears the way that a fill of another     The fill wins, because the pair it cleared was
 pair writes at the same edge                     overwritten
-A directory WRITE and a lookup of the sequence   The WRITE owns its pick slot, so no lookup is
-                                                 in read when it writes the RAM and flops at the
-                                                 end of its own read stage
+A directory WRITE and a lookup of the sequence   The WRITE steps the generation and the enable
+                                                 bit at its pick, and writes the RAM word at the
+                                                 end of its own read stage. It owns that slot,
+                                                 so no lookup reads the RAM at that edge
 A response entry frees at a handshake            The entry can be picked from the next edge, so
                                                  the free mask is a plain register
 ===============================================  ================================================
@@ -265,18 +277,22 @@ pick and decremented at the response handshake. The handshakes of all ports
 are registered for a cycle and then subtracted as a popcount. The old epoch's
 counter cannot wrap, because the next toggle waits for it to reach zero.
 
-State changes are applied at the end of the item's read stage:
+State changes are applied at the edge that picks the item:
 
 - ALL clears every valid bit and marks every MSHR stale.
 - SEQ adds 1 to the generation. On the wrap to 0 it also does what ALL does.
-- PAIR marks the MSHRs of its key stale. It then reads its set, compares its
+- PAIR marks the MSHRs of its pair stale. It then reads its set, compares its
   tag in compare (any generation, with the same fill bypass as a lookup) and
   clears the matching valid bit at the end of resolve, and its guard covers
   the lookup behind it in the meantime.
-- WRITE writes the directory RAM word and the enable bit and steps the
-  generation like SEQ.
+- WRITE sets the enable bit and steps the generation like SEQ, and it writes
+  the directory RAM word at the end of its read stage.
 - READ reads the directory word, the enable and the generation, and loads the
   data registers at the end of compare.
+
+An MSHR allocated at the edge that picks an ALL or PAIR is not made stale. Its
+read is presented after that edge, so it reads the table as software left it
+before the invalidation was accepted.
 
 Done is registered at the first edge after the pick at which the old epoch's
 counter is zero and no handshake waits in the count pipeline. With nothing
@@ -364,6 +380,10 @@ Resolve    Pair address add of up to 48 bits, about 1.3 ns from registers, in
            parallel with the MSHR pick and the entry write decode
 Broadcast  Registered RID decode, compare with up to 128 entries' MSHR index,
            half select and entry write enable, with its fanout
+Take       Compare of the taker's key with up to 128 unissued keys, then the
+           first remaining live slot from the head and its key into the taker
+           register, about 1.7 ns. This is the tightest path of the plan, and
+           the first place to look if the unit misses 533 MHz
 =========  =====================================================================
 
 The address add is in resolve rather than in compare so that it never follows

@@ -263,7 +263,7 @@ What the AR port shows:
   outstanding and the IDs of outstanding reads differ. An MSHR is outstanding
   from its AR handshake until its R beat, and it presents no new read before
   its beat. An ID whose read ended with the R handshake at edge ``r`` is
-  presented again from the cycle that starts at ``r+2`` at the earliest.
+  presented again from the cycle that starts at ``r+1`` at the earliest.
 - Every read is one beat of 8 bytes: ARLEN 0, ARSIZE 3, ARBURST INCR, ARLOCK
   0, with ``o_axi_araddr`` the pair address (`Block tables`_) under the BASE
   that the lookup read at its pick.
