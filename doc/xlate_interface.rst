@@ -463,6 +463,65 @@ expect.
   taken, so a port that stops taking responses delays every invalidation
   behind its older lookups.
 
+Protocol models
+---------------
+
+Fills that race invalidations are where this unit could hand out a freed
+page, so the invalidation and fill protocol has two Murphi models in
+``dv/murphi``. ``make model`` runs both with rumur, outside CI. Both are at
+two ports, one set of two ways, two MSHRs, GEN_W 2 and one sequence, and
+software changes only block 0, whose page is modelled as one of a few
+versions. Every answer is checked at its response handshake:
+
+- An OK answer of block 0 carries the version that software last wrote, or
+  the one before while the invalidation that covers the change is not done,
+  and never the one before for a lookup picked after that invalidation.
+- Blocks that software never changes answer OK with their only version.
+- NOT_MAPPED is legal only while block 0 is unmapped, or while its unmap is
+  not yet covered by a done invalidation.
+
+Both also check that there is at most one non-stale MSHR and one valid way
+per key, that every lookup waiting on an MSHR has its read outstanding, and
+that no message arrives that its state does not expect: an AR on an ID that
+is outstanding, an R beat for no outstanding read, a response on a port with
+no lookup outstanding, or a done with no invalidation outstanding.
+
+The message model lets lookups, picks, resolves, reads, beats, responses,
+invalidations of every kind, directory WRITEs, CTRL.ENABLE and a stalling
+consumer interleave freely. To finish within five minutes each run takes one
+of three small scenarios: a generation that wraps and comes back, a consumer
+that stalls or stops, and a spell of CTRL.ENABLE at 0 with a directory WRITE.
+It leaves out BUS_ERROR, appended entries and the pipeline's timing, because
+a resolve there is one step with its pick, and it takes unissued misses in
+any order rather than oldest first.
+
+The pipeline model steps the pick, read, compare and resolve stages one
+cycle at a time, with exactly the bypasses of the microarchitecture, so it
+covers the races of review rows X2 and X5. It runs four lookups and two
+invalidations (PAIR and SEQ, with ALL only as the wrap of a SEQ) on two
+pairs, with a one-lookup input register per port, consumers that are always
+ready, and no CTRL.ENABLE, BUS_ERROR or unmap. Its progress is checked by
+invariants rather than a liveness proof: every picked lookup is in a stage or
+an entry, and no unissued miss is left beside a free MSHR at the end of a
+cycle.
+
+Writing the models fixed these rules, which the text above now states:
+
+- A lookup that reaches its read's MSHR in the cycle of the R beat, in compare
+  or in resolve, takes the beat's data.
+- An MSHR freed by a beat can be taken again in that cycle, so its ID can be
+  presented again from the cycle after the beat.
+- A fill at the edge that picks an ALL, or a SEQ that wraps, is dropped.
+- An MSHR allocated at the edge that picks an invalidation is not made stale,
+  because its read goes out after the edge.
+- A lookup picked before an invalidation may still attach to an MSHR that the
+  invalidation made stale.
+- An invalidation covers only the table changes made before its acceptance.
+- NOT_MAPPED can come from a read that was presented before the lookup was
+  accepted, so a lookup accepted after an append can still be answered
+  NOT_MAPPED by a read already outstanding. Software that needs every later
+  lookup to see the append invalidates the pair after it.
+
 Reset
 -----
 
