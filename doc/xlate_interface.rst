@@ -66,7 +66,9 @@ writes the directory through the registers (see `Directory and commands`_).
 
 Software may append entries to a table, turning MAPPED from 0 to 1, without
 telling the unit, because the unit never answers from a cached entry whose
-MAPPED bit is 0. Software that changes or clears a mapped entry must
+MAPPED bit is 0. A lookup that joins a read already on its way may still see
+the old entry, and an invalidation of the pair after the append rules that
+out. Software that changes or clears a mapped entry must
 invalidate it afterwards, and it may reuse the old page only after that
 invalidation is done.
 
