@@ -524,6 +524,23 @@ Writing the models fixed these rules, which the text above now states:
   NOT_MAPPED by a read already outstanding. Software that needs every later
   lookup to see the append invalidates the pair after it.
 
+Counterexamples found while the models were written, and the directed test
+that replays each on the unit:
+
+- A freed MSHR taken again in the cycle of its beat. Lookup A of block
+  ``2i`` misses into the one MSHR ``m`` that the subordinate does not hold. In
+  the cycle of ``m``'s R beat, a lookup B of another pair is in resolve and
+  takes ``m`` for its own read, and a lookup C of block ``2i+1`` is in compare
+  and matches ``m``'s old read. A design that let C keep the index would
+  attach C to B's read and answer it with B's data. C must be answered from
+  A's beat and counted in CNT_MERGE, and B must read its own pair. The test
+  is ``test_xl_beat_frees_and_retakes_mshr``, which has not been written yet.
+- An invalidation accepted before a table change and picked after it. This was
+  a slip of a model's software side, not of the unit, and it is why a change
+  is covered only by invalidations accepted after it (`Legal answers`_). No
+  unit test is needed, but the reference model must tie a change to
+  acceptance in the same way.
+
 Reset
 -----
 
