@@ -19,7 +19,7 @@ ifeq ($(BUILD),)
 test: $(addprefix test-,$(BUILDS)) test-model
 
 test-model:
-	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
+	cd $(DV_DIR)/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_xlate_model.py
 
 # Long builds run as several simulations of one compiled model, each with a
 # group of test modules, so make -j runs them side by side. A group is a
