@@ -10,6 +10,12 @@ BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py names)
 SWEEP_BUILDS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py sweep-names)
 TEST_MODULES := test_tkv_regs,test_tkv_alloc,test_tkv_free,test_tkv_hazard,test_tkv_refill,test_tkv_port,test_tkv_reset,test_tkv_reinit,test_tkv_traffic
 
+# The translation unit has its own top level, file list and build table
+XLATE_CONFIG := PYTHONPATH=$(DV_DIR)/model $(PYTHON) $(DV_DIR)/tb/tkv_xlate_config.py
+XLATE_BUILDS := $(shell $(XLATE_CONFIG) names)
+XLATE_TEST_MODULES := test_xlate_basic,test_xlate_review,test_xlate_inval,test_xlate_errors,test_xlate_random
+XLATE_TOP := $(ROOT_DIR)/rtl/tkv_xlate_top.sv
+
 ifeq ($(BUILD),)
 
 .PHONY: test test-model targets sweep sweep-targets coverage coverage-code coverage-plan
@@ -89,21 +95,43 @@ coverage-plan:
 	@test -f $(DV_DIR)/tb/tkv_cover.py || { echo "dv/tb/tkv_cover.py is missing, so the cover points cannot be checked"; exit 1; }
 	$(PYTHON) $(DV_DIR)/tb/tkv_cover.py check $(BUILD_ROOT) $(BUILDS)
 
+# Top-level tests of the translation unit, outside make test until its top
+# level exists, because a build that cannot compile would fail CI
+.PHONY: test-xlate $(addprefix test-,$(XLATE_BUILDS))
+
+test-xlate: $(addprefix test-,$(XLATE_BUILDS))
+
+$(addprefix test-,$(XLATE_BUILDS)): test-%:
+	@test -f $(XLATE_TOP) || { echo "rtl/tkv_xlate_top.sv does not exist yet"; exit 1; }
+	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt $(BUILD_ROOT)/sim_$*/coverage.dat
+	$(MAKE) --no-print-directory BUILD=$* sim
+
 clean:
-	rm -rf $(BUILD_ROOT)/coverage $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS))
+	rm -rf $(BUILD_ROOT)/coverage $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS) $(XLATE_BUILDS))
 
 else
 
 SIM := verilator
 TOPLEVEL_LANG := verilog
+ifneq ($(filter $(BUILD),$(XLATE_BUILDS)),)
+ifeq ($(wildcard $(XLATE_TOP)),)
+$(error rtl/tkv_xlate_top.sv does not exist yet)
+endif
+COCOTB_TOPLEVEL := tkv_xlate_top
+COCOTB_TEST_MODULES := $(XLATE_TEST_MODULES)
+RTL_LIST := $(ROOT_DIR)/rtl/tkv_xlate_sim.f
+BUILD_CONFIG := $(XLATE_CONFIG)
+else
 COCOTB_TOPLEVEL := tkv_top
 COCOTB_TEST_MODULES := $(TEST_MODULES)
+# The file list holds every source of the simulation build
+RTL_LIST := $(ROOT_DIR)/rtl/tkv_sim.f
+BUILD_CONFIG := $(PYTHON) $(DV_DIR)/tb/tkv_config.py
+endif
 SIM_BUILD := $(BUILD_ROOT)/sim_$(BUILD)
 COCOTB_RESULTS_FILE := $(SIM_BUILD)/results.xml
 override PYTHON_BIN := $(PYTHON)
 
-# The file list holds every source of the simulation build
-RTL_LIST := $(ROOT_DIR)/rtl/tkv_sim.f
 VERILOG_SOURCES :=
 CUSTOM_COMPILE_DEPS := $(RTL_LIST) $(wildcard $(ROOT_DIR)/rtl/*.sv $(ROOT_DIR)/rtl/*/*.sv)
 COMPILE_ARGS += -F $(RTL_LIST)
@@ -123,7 +151,7 @@ ifneq ($(TKV_COVERAGE),0)
 COMPILE_ARGS += --coverage-line
 COCOTB_PLUSARGS += +verilator+coverage+file+$(RUN_DIR)/coverage.dat
 endif
-COMPILE_ARGS += $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py gflags $(BUILD))
+COMPILE_ARGS += $(shell $(BUILD_CONFIG) gflags $(BUILD))
 
 # Build flags stamp
 # The stamp is rewritten only when the flags differ from the last build's, so
@@ -136,9 +164,9 @@ $(file >$(FLAGS_STAMP),$(strip $(COMPILE_ARGS)))
 endif
 CUSTOM_COMPILE_DEPS += $(FLAGS_STAMP)
 
-COCOTB_PLUSARGS += $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py plusargs $(BUILD))
+COCOTB_PLUSARGS += $(shell $(BUILD_CONFIG) plusargs $(BUILD))
 # The filter is quoted because cocotb passes it through a shell
-BUILD_TESTS := $(shell $(PYTHON) $(DV_DIR)/tb/tkv_config.py tests $(BUILD))
+BUILD_TESTS := $(shell $(BUILD_CONFIG) tests $(BUILD))
 ifneq ($(BUILD_TESTS),)
 COCOTB_TEST_FILTER ?= '$(BUILD_TESTS)'
 endif

@@ -85,8 +85,10 @@ class Bench:
         return self.edge
 
     def read(self, address: int, value: int, error: int = 0) -> None:
-        self.step(2)
-        self.model.check_read(self.edge - 1, address, value, error)
+        """The setup cycle ends at the next edge, and sees every edge before it."""
+        self.step()
+        self.model.check_read(self.edge, address, value, error)
+        self.step()
 
     def status(self, busy: bool, outstanding: int = 0, idle: bool = False) -> None:
         self.read(REG_STATUS, int(idle) | int(busy) << 1 | outstanding << 8)
@@ -260,20 +262,19 @@ def test_channel_invalidation_busy_window(bench):
     b.step()
     t = b.edge
     b.model.accept_invalidation(t, InvKind.ALL, 0, 0)
+    # BUSY is 0 in the acceptance cycle and 1 from the next
+    b.model.apb_write(t, REG_DIR_INDEX, 1, 0xF, 0)
     b.step(2)
-    # BUSY in the access cycle t+2 is 1, since the pulse has not come
     b.model.apb_write(b.edge, REG_CMD, command_word(CmdOp.INVALIDATE, InvKind.ALL), 0xF, 1)
     with pytest.raises(ModelError):
         b.model.apb_write(b.edge, REG_DIR_INDEX, 1, 0xF, 0)
     b.step()
     b.model.inv_done(b.edge)
-    # The cycle of the pulse may still read BUSY, the next never does
-    b.model.apb_write(b.edge, REG_DIR_INDEX, 2, 0xF, 1)
-    b.step()
-    b.model.apb_write(b.edge, REG_DIR_INDEX, 3, 0xF, 0)
+    # BUSY is 0 in the cycle of the pulse
     with pytest.raises(ModelError):
-        b.step()
-        b.model.apb_write(b.edge, REG_DIR_INDEX, 3, 0xF, 1)
+        b.model.apb_write(b.edge, REG_DIR_INDEX, 2, 0xF, 1)
+    b.model.apb_write(b.edge, REG_DIR_INDEX, 2, 0xF, 0)
+    b.read(REG_DIR_INDEX, 2)
 
 
 def test_read_command_loads_entry_and_generation(bench):
@@ -438,6 +439,8 @@ def test_bad_id_beat_is_logged_only(bench):
     b.ar(0, 0x2010)
     kind, read = b.beat(5, pair_data(entry_value(1), 0))
     assert kind == ErrKind.BAD_ID and read is None
+    # The record arrives at the edge after the beat
+    b.read(REG_ERR_LEVEL, 0)
     b.read(REG_ERR_INFO, ErrKind.BAD_ID | 5 << 4)
     b.read(REG_ERR_BLOCK, 0)
     b.read(REG_IRQ_STATUS, IRQ_PROTOCOL | IRQ_CMD_DONE)
@@ -882,24 +885,42 @@ def test_error_log_overflow_pop_and_dropped(bench):
     b = bench
     for rid in range(10):
         b.beat(rid % 8, 0)
+    b.step()
     b.read(REG_ERR_LEVEL, 8)
     b.read(REG_ERR_DROPPED, 2)
     b.read(REG_IRQ_STATUS, IRQ_PROTOCOL | IRQ_DROPPED)
     b.read(REG_ERR_INFO, ErrKind.BAD_ID | 0 << 4)
     b.write(REG_ERR_POP, 1)
     b.read(REG_ERR_INFO, ErrKind.BAD_ID | 1 << 4)
-    # A pop in the edge of a beat makes room first
+    b.beat(12, 0)
     b.step()
-    b.model.apb_write(b.edge, REG_ERR_POP, 1, 0xF, 0)
-    b.model.r_beat(b.edge, 9, 0, 0, 1)
-    b.read(REG_ERR_LEVEL, 7)
+    b.read(REG_ERR_LEVEL, 8)
+
+    # A pop whose access cycle ends at the arrival edge makes room first
+    b.step()
+    beat = b.edge
+    b.model.r_beat(beat, 9, 0, 0, 1)
+    b.step()
+    b.model.apb_write(beat + 1, REG_ERR_POP, 1, 0xF, 0)
+    b.read(REG_ERR_LEVEL, 8)
     b.read(REG_ERR_DROPPED, 2)
-    b.write(REG_ERR_DROPPED, 0)
+    b.read(REG_ERR_INFO, ErrKind.BAD_ID | 2 << 4)
+
+    # A drop at the edge of a clear is counted after it
+    b.step()
+    beat = b.edge
+    b.model.r_beat(beat, 10, 0, 0, 1)
+    b.step()
+    b.model.apb_write(beat + 1, REG_ERR_DROPPED, 0, 0x1, 0)
+    b.read(REG_ERR_DROPPED, 1)
+    b.write(REG_ERR_DROPPED, 0xFFFF_FFFF)
     b.read(REG_ERR_DROPPED, 0)
-    # A pop with the strobe of byte 0 low changes nothing
+
+    # A pop with the strobe of byte 0 low, or data bit 0 low, changes nothing
     b.write(REG_ERR_POP, 1, strobe=0x2)
-    b.read(REG_ERR_LEVEL, 7)
-    b.model.check_log_identity(7, 0, 7)
+    b.write(REG_ERR_POP, 2)
+    b.read(REG_ERR_LEVEL, 8)
+    b.model.check_log_identity(8, 0, 8)
 
 
 def test_dropped_saturates(bench):
@@ -915,22 +936,24 @@ def test_irq_is_registered_one_cycle_after_status(bench):
     b.step()
     beat = b.edge
     b.model.r_beat(beat, 3, 0, 0, 1)
-    b.step(4)
-    # The bit reads 1 from the cycle after the beat, o_irq from the next
-    assert b.model.irq_expected(beat + 1) is False
-    assert b.model.irq_expected(beat + 2) is True
+    b.step(5)
+    # The bit is set at beat+1, and o_irq is high from the cycle after
+    assert b.model.irq_expected(beat + 2) is False
+    assert b.model.irq_expected(beat + 3) is True
     clear = b.write(REG_IRQ_STATUS, IRQ_PROTOCOL)
     b.step(3)
     assert b.model.irq_expected(clear + 1) is True
     assert b.model.irq_expected(clear + 2) is False
 
 
-def test_irq_event_in_cycle_of_clear_wins(bench):
+def test_irq_event_at_edge_of_clear_wins(bench):
     b = bench
     b.write(REG_IRQ_ENABLE, IRQ_PROTOCOL)
     b.step()
-    b.model.apb_write(b.edge, REG_IRQ_STATUS, IRQ_PROTOCOL, 0xF, 0)
-    b.model.r_beat(b.edge, 3, 0, 0, 1)
+    beat = b.edge
+    b.model.r_beat(beat, 3, 0, 0, 1)
+    b.step()
+    b.model.apb_write(beat + 1, REG_IRQ_STATUS, IRQ_PROTOCOL, 0xF, 0)
     b.read(REG_IRQ_STATUS, IRQ_PROTOCOL)
 
 

@@ -387,7 +387,8 @@ class XlateModel:
     # Reset
 
     def reset(self, edge: int) -> None:
-        """Edge is the last edge with i_rst_n low, invalidation 0 of every lookup after it."""
+        """Edge is the first edge with i_rst_n sampled high after the reset,
+        invalidation 0 of every lookup after it."""
         params = self.params
         self.reset_edge = edge
         self.pending: dict[tuple[int, int], Lookup] = {}
@@ -401,7 +402,8 @@ class XlateModel:
         self.command_done_known = True
         self.read_load: Optional[dict[int, int]] = None
         self.inv_open: list[Invalidation] = []
-        self.last_channel_done: Optional[int] = None
+        # Error records and their interrupt bits, each with its arrival edge
+        self.arrivals: list[tuple[int, ErrRecord, int]] = []
         self.cmd_cleared_while_pending = False
         reset_inv = Invalidation(len(self.invalidations), "RESET", edge, "reset", done_edge=edge)
         self.invalidations.append(reset_inv)
@@ -590,7 +592,6 @@ class XlateModel:
         if not self.inv_open:
             raise ModelError(f"o_inv_done high at edge {edge} with no invalidation from the channel in progress")
         inv = self.inv_open.pop(0)
-        self.last_channel_done = edge
         if edge <= inv.accept_edge:
             raise ModelError(f"{inv.describe()} pulsed done at edge {edge}, not after its acceptance")
         self._close(inv, edge)
@@ -701,8 +702,8 @@ class XlateModel:
         if kind != ErrKind.NONE:
             self.totals["bus_error"] += 1
             keys = {(0, 0)} if read is None else set(read.keys)
-            self._log(ErrRecord(kind, rid, keys, edge), edge)
-            self._irq_event(IRQ_BUS_ERROR if kind in (ErrKind.SLVERR, ErrKind.DECERR) else IRQ_PROTOCOL)
+            bits = IRQ_BUS_ERROR if kind in (ErrKind.SLVERR, ErrKind.DECERR) else IRQ_PROTOCOL
+            self.arrivals.append((edge + 1, ErrRecord(kind, rid, keys, edge), bits))
         return kind, read
 
     def outstanding_in_cycle(self, cycle: int) -> int:
@@ -730,7 +731,14 @@ class XlateModel:
 
     # Error log and interrupt
 
-    def _log(self, record: ErrRecord, edge: int) -> None:
+    def _apply_arrivals(self, edge: int) -> None:
+        """Records and interrupt bits that arrive at or before edge."""
+        while self.arrivals and self.arrivals[0][0] <= edge:
+            _, record, bits = self.arrivals.pop(0)
+            self._log(record)
+            self._irq_event(bits)
+
+    def _log(self, record: ErrRecord) -> None:
         if len(self.error_log) >= ERR_LOG_DEPTH:
             self.err_dropped = min(ERR_DROPPED_MAX, self.err_dropped + 1)
             self._irq_event(IRQ_DROPPED)
@@ -742,6 +750,7 @@ class XlateModel:
 
     def end_edge(self, edge: int) -> None:
         """Record the interrupt state that holds in the cycle after edge."""
+        self._apply_arrivals(edge)
         # A command is done at the edge after its acceptance at the earliest
         started = self.command_edge is None or edge > self.command_edge
         uncertain = IRQ_CMD_DONE if self.cmd_done_state == "unknown" and started else 0
@@ -764,11 +773,9 @@ class XlateModel:
     # Commands
 
     def _busy_state(self, cycle: int) -> Optional[bool]:
-        """BUSY in cycle, or None when the model cannot tell. The model has
-        taken the events of every edge before cycle and the done pulse of
-        cycle itself."""
-        if cycle == self.last_channel_done:
-            return None
+        """BUSY in the cycle that ends at edge cycle, or None when the model
+        cannot tell. The model has taken the events of every edge before it
+        and the done pulse of the cycle itself, in which BUSY is 0."""
         if self.command_op is not None and not self.command_done_known:
             if cycle <= self.command_edge:
                 return False
@@ -843,6 +850,8 @@ class XlateModel:
         """A write whose access cycle ends at edge, with the PSLVERR seen."""
         params = self.params
         self.advance(edge)
+        # Records arriving at this edge come after the write
+        self._apply_arrivals(edge - 1)
         expected = self._write_error(edge, address, data, strobe)
         if expected is None:
             # BUSY was not decided, so the error seen tells it
@@ -897,8 +906,6 @@ class XlateModel:
                 self.err_dropped = 0
         elif address == REG_ERR_POP:
             if strobe & 1 and data & 1 and self.error_log:
-                # A record of the same edge arrived after the pop in our
-                # order of events, so it is appended behind it
                 self.error_log.pop(0)
 
     def _write_error(self, edge: int, address: int, data: int, strobe: int) -> Optional[bool]:
@@ -919,6 +926,7 @@ class XlateModel:
         The value is an int, None for any value, or a callable check."""
         params = self.params
         self.advance(setup_cycle)
+        self._apply_arrivals(setup_cycle - 1)
         if address & 3 or address not in REGISTERS:
             return True, 0
         if address == REG_ID:
@@ -977,7 +985,11 @@ class XlateModel:
         raise ModelError(f"no read model for register 0x{address:03x}")
 
     def check_read(self, setup_cycle: int, address: int, value: int, error: int) -> None:
-        expected_error, expected = self.expect_read(setup_cycle, address)
+        self.judge_read(setup_cycle, address, self.expect_read(setup_cycle, address), value, error)
+
+    def judge_read(self, setup_cycle: int, address: int, expectation: tuple[Optional[bool], object], value: int, error: int) -> None:
+        """Compare a read with the expectation taken in its setup cycle."""
+        expected_error, expected = expectation
         if bool(error) != expected_error:
             raise ModelError(f"APB read of 0x{address:03x} in setup cycle {setup_cycle} returned PSLVERR {error}, expected {int(expected_error)}")
         if error:

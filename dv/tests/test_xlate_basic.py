@@ -1,0 +1,354 @@
+"""Registers, statuses and the hit and miss figures of the translation unit."""
+
+from __future__ import annotations
+
+import random
+
+from tkv_xlate_env import AR_AFTER_ACCEPT, MISS_OVER_READ, XlateEnv, xlate_test
+from tkv_xlate_model import (
+    CTRL_RESET,
+    ID_VALUE,
+    REG_CMD,
+    REG_CNT_BUS_ERROR,
+    REG_CNT_HIT,
+    REG_CNT_LOOKUP,
+    REG_CNT_MERGE,
+    REG_CNT_MISS,
+    REG_CTRL,
+    REG_DIR_BASE_HI,
+    REG_DIR_BASE_LO,
+    REG_DIR_CAPACITY,
+    REG_DIR_CTRL,
+    REG_DIR_GEN,
+    REG_DIR_INDEX,
+    REG_ERR_BLOCK,
+    REG_ERR_DROPPED,
+    REG_ERR_INFO,
+    REG_ERR_LEVEL,
+    REG_ERR_POP,
+    REG_ID,
+    REG_INV_BLOCK,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_PARAMS,
+    REG_STATUS,
+    REG_TLB_PARAMS,
+    STATUS_BUSY,
+    STATUS_IDLE,
+    CmdOp,
+    InvKind,
+    Status,
+    command_word,
+    entry_value,
+    mask,
+    set_index,
+)
+
+
+def spaced_gap(entries: int) -> int:
+    """Idle cycles between lookups of one port so that each finds a free
+    response entry at the edge after its acceptance. An entry comes back 6
+    cycles after its pick."""
+    return max(0, -(-6 // entries) - 1)
+
+
+def distinct_set_pairs(env: XlateEnv, seq: int, count: int) -> list[int]:
+    """Pairs of seq that fall in different sets, so they all stay cached."""
+    pairs, sets = [], set()
+    pair = 0
+    while len(pairs) < count:
+        index = set_index(env.params, seq, pair)
+        if index not in sets:
+            sets.add(index)
+            pairs.append(pair)
+        pair += 1
+    return pairs
+
+
+async def warm(env: XlateEnv, seq: int, pairs: list[int]) -> None:
+    for pair in pairs:
+        env.lookup(0, seq, 2 * pair)
+    await env.settle()
+
+
+@xlate_test()
+async def test_xlate_reset_values(dut):
+    env = await XlateEnv.create(dut, seed=1, budget=4000)
+    regs = env.regs
+    params = env.params
+    expected = {
+        REG_ID: ID_VALUE,
+        REG_PARAMS: params.params_reg(),
+        REG_TLB_PARAMS: params.tlb_params_reg(),
+        REG_CTRL: CTRL_RESET,
+        REG_IRQ_STATUS: 0,
+        REG_IRQ_ENABLE: 0,
+        REG_DIR_INDEX: 0,
+        REG_DIR_BASE_LO: 0,
+        REG_DIR_BASE_HI: 0,
+        REG_DIR_CAPACITY: 0,
+        REG_DIR_CTRL: 0,
+        REG_DIR_GEN: 0,
+        REG_INV_BLOCK: 0,
+        REG_CMD: 0,
+        REG_CNT_LOOKUP: 0,
+        REG_CNT_HIT: 0,
+        REG_CNT_MISS: 0,
+        REG_CNT_MERGE: 0,
+        REG_CNT_BUS_ERROR: 0,
+        REG_ERR_LEVEL: 0,
+        REG_ERR_DROPPED: 0,
+        REG_ERR_INFO: 0,
+        REG_ERR_BLOCK: 0,
+        REG_ERR_POP: 0,
+    }
+    for address, value in expected.items():
+        seen = await regs.read(address)
+        if seen != value:
+            env.fail(f"register 0x{address:03x} reads 0x{seen:08x} after reset, the interface gives 0x{value:08x}")
+    status = await regs.read(REG_STATUS)
+    if status != STATUS_IDLE:
+        env.fail(f"STATUS reads 0x{status:08x} after reset, not IDLE alone")
+    if int(dut.o_irq.value) != 0:
+        env.fail("o_irq is high after reset")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_registers(dut):
+    env = await XlateEnv.create(dut, seed=2, budget=6000)
+    regs = env.regs
+    params = env.params
+
+    # Refused accesses change nothing
+    for address in (REG_ID, REG_PARAMS, REG_STATUS, REG_DIR_GEN, REG_ERR_LEVEL, REG_ERR_INFO, 0x01C, 0x054, 0x074, 0xFFC, REG_CTRL + 1):
+        transfer = await regs.access(address, write=True, data=0xFFFF_FFFF)
+        if not transfer.error:
+            env.fail(f"write to 0x{address:03x} returned no PSLVERR")
+    for address in (0x01C, 0x058, 0x100, REG_CTRL + 2):
+        transfer = await regs.access(address)
+        if not transfer.error:
+            env.fail(f"read of 0x{address:03x} returned no PSLVERR")
+    transfer = await regs.access(REG_CMD, write=True, data=command_word(CmdOp.INVALIDATE, 3))
+    if not transfer.error:
+        env.fail("CMD with OP 3 and KIND 3 returned no PSLVERR")
+    if await regs.read(REG_STATUS) & STATUS_BUSY:
+        env.fail("the refused command set BUSY")
+
+    # Field widths and byte strobes
+    await regs.write(REG_DIR_BASE_LO, 0xFFFF_FFFF)
+    await regs.write(REG_DIR_BASE_HI, 0xFFFF_FFFF)
+    await regs.write(REG_DIR_CAPACITY, 0xFFFF_FFFF)
+    await regs.write(REG_DIR_INDEX, 0xFFFF_FFFF)
+    await regs.write(REG_INV_BLOCK, 0xFFFF_FFFF)
+    await regs.write(REG_IRQ_ENABLE, 0xFFFF_FFFF)
+    values = await regs.read_many([REG_DIR_BASE_LO, REG_DIR_BASE_HI, REG_DIR_CAPACITY, REG_DIR_INDEX, REG_INV_BLOCK, REG_IRQ_ENABLE])
+    widths = [0xFFFF_FFC0, mask(params.addr_w - 32), mask(params.block_w + 1), mask(params.seq_w), mask(params.block_w), 0xF]
+    for address, value, width in zip(
+        (REG_DIR_BASE_LO, REG_DIR_BASE_HI, REG_DIR_CAPACITY, REG_DIR_INDEX, REG_INV_BLOCK, REG_IRQ_ENABLE), values, widths
+    ):
+        if value != width:
+            env.fail(f"register 0x{address:03x} reads 0x{value:08x} after writing ones, the interface gives 0x{width:08x}")
+    await regs.write(REG_IRQ_ENABLE, 0)
+    await regs.write(REG_CTRL, 0x0000_0571, strobe=0x1)
+    if await regs.read(REG_CTRL) != 0x71:
+        env.fail("a CTRL write of byte 0 alone changed more than byte 0")
+    await regs.write(REG_CTRL, 0x0000_0571, strobe=0x2)
+    if await regs.read(REG_CTRL) != 0x571:
+        env.fail("a CTRL write of byte 1 alone did not set ARPROT")
+    await regs.write(REG_CTRL, CTRL_RESET)
+
+    # A READ of an unwritten entry gives ENABLE 0 and generation 0
+    await env.command(CmdOp.READ, seq=5)
+    if await regs.read(REG_DIR_CTRL) != 0 or await regs.read(REG_DIR_GEN) != 0:
+        env.fail("READ of an unwritten entry did not give ENABLE 0 and generation 0")
+
+    # WRITE, then READ back with the generation
+    base = env.base_of(5) | 0x40
+    await env.write_directory(5, 77, base=base)
+    await env.command(CmdOp.INVALIDATE, InvKind.SEQ, seq=5)
+    for address in (REG_DIR_BASE_LO, REG_DIR_BASE_HI, REG_DIR_CAPACITY, REG_DIR_CTRL):
+        await regs.write(address, 0)
+    issued, _, first_idle = await env.command(CmdOp.READ, seq=5)
+    if first_idle - issued > 6 + 2:
+        env.fail(f"READ of cycle {issued} was done only by the STATUS read of cycle {first_idle}")
+    lo, hi, capacity, enabled, gen = await regs.read_many([REG_DIR_BASE_LO, REG_DIR_BASE_HI, REG_DIR_CAPACITY, REG_DIR_CTRL, REG_DIR_GEN])
+    if lo != base & 0xFFFF_FFC0 or hi != base >> 32 & mask(params.addr_w - 32) or capacity != 77 or enabled != 1 or gen != 2:
+        env.fail(f"READ gave base 0x{hi:x}_{lo:08x}, capacity {capacity}, enable {enabled}, generation {gen}")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_first_miss_and_hit(dut):
+    env = await XlateEnv.create(dut, seed=3, budget=6000)
+    env.map(1, 10, 0x12345)
+    env.map(1, 11, 0x54321)
+    await env.start({1: 64})
+    first = env.lookup(0, 1, 10)
+    await env.settle()
+    second = env.lookup(0, 1, 11)
+    await env.settle()
+    if (first.status, first.page, second.status, second.page) != (Status.OK, 0x12345, Status.OK, 0x54321):
+        env.fail(f"blocks 10 and 11 gave {first.status} 0x{first.page:x} and {second.status} 0x{second.page:x}")
+    reads = [address for _, _, address in env.axi.ar_log]
+    if reads != [env.address_of(1, 10)]:
+        env.fail(f"the pair was read at {[hex(a) for a in reads]}, once at 0x{env.address_of(1, 10):x} expected")
+    if not env.is_hit(second):
+        env.fail("the second half of a cached pair was not answered from the TLB")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_statuses(dut):
+    env = await XlateEnv.create(dut, seed=4, budget=8000)
+    params = env.params
+    env.map(2, 0, 0x1)
+    env.memory.write_entry(env.base_of(2), 1, entry_value(0x2, mapped=False))
+    env.map(2, 9, 0xFFFFF)
+    await env.write_directory(1, 20, enabled=False)
+    await env.write_directory(2, 10)
+    # CAPACITY above 2^BLOCK_W acts as 2^BLOCK_W
+    await env.write_directory(3, mask(params.block_w + 1))
+    env.map(3, mask(params.block_w), 0x777)
+    await env.write_ctrl(True)
+    cases = [
+        (1, 0, Status.SEQ_OFF, 0),
+        (2, 10, Status.RANGE, 0),
+        (2, mask(params.block_w), Status.RANGE, 0),
+        (2, 0, Status.OK, 0x1),
+        (2, 1, Status.NOT_MAPPED, 0),
+        (2, 9, Status.OK, 0xFFFFF),
+        (3, mask(params.block_w), Status.OK, 0x777),
+        (4, 0, Status.SEQ_OFF, 0),
+    ]
+    tickets = [env.lookup(index % params.num_ports, seq, block) for index, (seq, block, _, _) in enumerate(cases)]
+    await env.settle()
+    for ticket, (_, _, status, page) in zip(tickets, cases):
+        if ticket.status != status or ticket.page != page:
+            env.fail(f"{ticket.describe()} gave {ticket.status} 0x{ticket.page:x}, the interface gives {status.name} 0x{page:x}")
+    directory_answers = [t for t, case in zip(tickets, cases) if case[2] in (Status.SEQ_OFF, Status.RANGE)]
+    reads = {address for _, _, address in env.axi.ar_log}
+    if any(env.address_of(t.seq, t.block) in reads for t in directory_answers if t.seq != 3):
+        env.fail("a SEQ_OFF or RANGE lookup read the table")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_hit_latency_one_port(dut):
+    """One port alone sends cached pairs back to back. Every hit has the
+    same latency of at most 6, and the port is accepted in every cycle."""
+    env = await XlateEnv.create(dut, seed=5, budget=20000)
+    params = env.params
+    pairs = distinct_set_pairs(env, 1, min(16, params.tlb_sets))
+    for pair in pairs:
+        env.map(1, 2 * pair, pair)
+        env.map(1, 2 * pair + 1, 0x100 + pair)
+    await env.start({1: 2 * max(pairs) + 2})
+    await warm(env, 1, pairs)
+    reads = len(env.axi.ar_log)
+
+    gap = 0 if params.rsp_depth >= 6 else spaced_gap(params.rsp_depth)
+    rng = random.Random(5)
+    tickets = [env.lookup(0, 1, 2 * rng.choice(pairs) + rng.randrange(2), gap) for _ in range(300)]
+    await env.settle()
+    if len(env.axi.ar_log) != reads:
+        env.fail(f"{len(env.axi.ar_log) - reads} reads while every lookup should hit")
+    latencies = env.measure_hits(tickets)
+    if len(latencies) != len(tickets):
+        env.fail(f"only {len(latencies)} of {len(tickets)} lookups were hits")
+    if gap == 0:
+        env.measure_throughput(tickets, "cycles without acceptance, one port")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_throughput_all_ports(dut):
+    env = await XlateEnv.create(dut, seed=6, budget=30000)
+    params = env.params
+    pairs = distinct_set_pairs(env, 1, min(32, params.tlb_sets))
+    for pair in pairs:
+        env.map(1, 2 * pair, pair)
+        env.map(1, 2 * pair + 1, pair + 1)
+    await env.start({1: 2 * max(pairs) + 2})
+    await warm(env, 1, pairs)
+    reads = len(env.axi.ar_log)
+    rng = random.Random(6)
+    tickets = [env.lookup(port, 1, 2 * rng.choice(pairs) + rng.randrange(2)) for _ in range(200) for port in range(params.num_ports)]
+    await env.settle()
+    if len(env.axi.ar_log) != reads:
+        env.fail(f"{len(env.axi.ar_log) - reads} reads while every lookup should hit")
+    env.measure_throughput(tickets, "cycles without acceptance, all ports")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_miss_latency(dut):
+    """Cold pairs one at a time with ARREADY high, so each miss finds a free
+    MSHR and no older read. The AR handshake is at a+5 and the response is
+    valid at a+M+8."""
+    env = await XlateEnv.create(dut, seed=7, budget=20000)
+    env.axi.hold_arready(1)
+    env.axi.config.latency = (1, 40)
+    for block in range(0, 80):
+        env.map(1, block, 0x4000 + block)
+    await env.start({1: 80})
+    tickets = []
+    for pair in range(40):
+        ticket = env.lookup(0, 1, 2 * pair + (pair & 1))
+        await env.settle()
+        tickets.append(ticket)
+    extras = env.measure_misses(tickets)
+    for ticket, extra in zip(tickets, extras):
+        read = ticket.lookup.from_read
+        if read.ar_edge != ticket.accept_cycle + AR_AFTER_ACCEPT:
+            env.fail(f"{ticket.describe()} accepted at {ticket.accept_cycle} had its AR handshake at {read.ar_edge}")
+        if extra != MISS_OVER_READ:
+            env.fail(f"{ticket.describe()} was valid {extra} cycles beyond its read, the interface gives exactly {MISS_OVER_READ}")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_hits_with_every_mshr_busy(dut):
+    """NUM_MSHR cold misses keep every MSHR waiting for long reads, and hits
+    on a port with free entries keep the hit latency."""
+    env = await XlateEnv.create(dut, seed=8, budget=40000)
+    params = env.params
+    pairs = distinct_set_pairs(env, 1, min(8, params.tlb_sets // 2))
+    for pair in pairs:
+        env.map(1, 2 * pair, pair)
+    for block in range(2 * params.num_mshr):
+        env.map(2, block, 0x800 + block)
+    await env.start({1: 2 * max(pairs) + 2, 2: 2 * params.num_mshr})
+    await warm(env, 1, pairs)
+
+    env.axi.config.latency = (400, 500)
+    miss_ports = list(range(1, params.num_ports)) or [0]
+    misses = [env.lookup(miss_ports[index % len(miss_ports)], 2, 2 * index) for index in range(params.num_mshr)]
+    await env.until(lambda: env.axi.outstanding() == params.num_mshr, 200, "every MSHR outstanding")
+
+    hit_port = 0
+    entries = params.rsp_depth - sum(1 for t in misses if t.port == hit_port)
+    gap = spaced_gap(entries)
+    hits = [env.lookup(hit_port, 1, 2 * pairs[index % len(pairs)], gap) for index in range(60)]
+    await env.until(lambda: all(t.taken_cycle is not None for t in hits), 2000, "the hits answered")
+    if env.axi.outstanding() != params.num_mshr:
+        env.fail("a read ended before the hits were answered, so they did not run with every MSHR busy")
+    env.measure_hits(hits, "hit latency with every MSHR busy")
+    await env.settle()
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_ar_attributes_follow_ctrl(dut):
+    env = await XlateEnv.create(dut, seed=9, budget=10000)
+    for block in range(64):
+        env.map(1, block, block)
+    await env.start({1: 64})
+    rng = random.Random(9)
+    for round_index in range(8):
+        await env.write_ctrl(True, arcache=rng.randrange(16), arprot=rng.randrange(8))
+        for port in range(env.params.num_ports):
+            env.lookup(port, 1, rng.randrange(64), rng.randrange(3))
+        await env.cycles(rng.randrange(1, 6))
+    await env.settle()
+    await env.finish()

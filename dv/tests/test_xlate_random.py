@@ -1,0 +1,114 @@
+"""Random traffic, resets under traffic and back-pressure on every channel of the translation unit."""
+
+from __future__ import annotations
+
+import random
+
+import cocotb
+
+from tkv_xlate_config import current
+from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, xlate_test
+from tkv_xlate_model import CmdOp, InvKind
+
+SEQUENCES = (1, 2, 3, 5)
+BLOCKS = 48
+
+
+async def bring_up(env: XlateEnv, rng: random.Random, disabled: tuple[int, ...] = (7,)) -> None:
+    fill_tables(env, SEQUENCES, BLOCKS, rng)
+    for seq in SEQUENCES:
+        await env.write_directory(seq, BLOCKS - rng.randrange(4))
+    for seq in disabled:
+        await env.write_directory(seq, BLOCKS, enabled=False)
+    await env.write_ctrl(True, arcache=rng.randrange(16), arprot=rng.randrange(8))
+
+
+async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tuple[int, int]) -> None:
+    env = await XlateEnv.create(dut, seed=seed, budget=40 * mix.lookups + 20000)
+    rng = random.Random(seed)
+    await bring_up(env, rng)
+    env.axi.config.arready_probability = arready
+    env.axi.config.latency = latency
+    await random_traffic(env, mix, rng, disabled=(7,))
+    await env.settle()
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_random_mixed(dut):
+    lookups = current().random_lookups
+    await run_mixed(dut, 41, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), 0.8, (2, 20))
+
+
+@xlate_test()
+async def test_xlate_random_heavy_invalidation(dut):
+    mix = TrafficMix(lookups=1500, sequences=SEQUENCES, blocks=BLOCKS, remap_rate=0.08, pair_inv_rate=0.05, seq_inv_rate=0.02, all_inv_rate=0.01)
+    await run_mixed(dut, 42, mix, 0.5, (1, 40))
+
+
+@xlate_test()
+async def test_xlate_random_slow_memory(dut):
+    """Long reads and rare ARREADY, so misses queue unissued behind busy MSHRs."""
+    mix = TrafficMix(lookups=1200, sequences=SEQUENCES, blocks=BLOCKS, gap=(0, 1), ready=(0.1, 0.9))
+    await run_mixed(dut, 43, mix, 0.2, (50, 200))
+
+
+@xlate_test()
+async def test_xlate_random_in_order_memory(dut):
+    env = await XlateEnv.create(dut, seed=44, budget=60000)
+    rng = random.Random(44)
+    await bring_up(env, rng)
+    env.axi.config.out_of_order = False
+    env.axi.config.sample_at_ar = False
+    await random_traffic(env, TrafficMix(lookups=1200, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
+    await env.settle()
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_random_commands(dut):
+    """Directory WRITEs, READs and INVALIDATE commands from APB between
+    bursts of traffic, with remaps done through them."""
+    env = await XlateEnv.create(dut, seed=45, budget=120000)
+    rng = random.Random(45)
+    await bring_up(env, rng)
+    for _ in range(20):
+        await random_traffic(env, TrafficMix(lookups=80, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
+        seq = rng.choice(SEQUENCES)
+        choice = rng.randrange(4)
+        if choice == 0:
+            await env.write_directory(seq, rng.randrange(BLOCKS // 2, BLOCKS + 1))
+        elif choice == 1:
+            block = rng.randrange(BLOCKS)
+            env.map(seq, block, rng.getrandbits(20))
+            await env.command(CmdOp.INVALIDATE, InvKind.PAIR, seq=seq, block=block)
+        elif choice == 2:
+            await env.command(CmdOp.INVALIDATE, rng.choice((InvKind.SEQ, InvKind.ALL)), seq=seq)
+        else:
+            await env.command(CmdOp.READ, seq=seq)
+    await env.settle()
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_reset_under_traffic(dut):
+    """Resets at random points of random traffic, each followed by a fresh
+    directory. Lookups in flight at the reset get no response."""
+    build = current()
+    env = await XlateEnv.create(dut, seed=46, budget=200000)
+    rng = random.Random(46)
+    await bring_up(env, rng)
+    for round_index in range(build.reset_rounds):
+        env.axi.config.latency = (1, rng.choice((5, 30, 120)))
+        env.axi.config.arready_probability = rng.uniform(0.3, 1.0)
+        traffic = random_traffic(env, TrafficMix(lookups=400, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
+        task = cocotb.start_soon(traffic)
+        await env.cycles(rng.randrange(50, 400))
+        await env.reset(rng.randint(1, 4))
+        # The traffic goes on into the FIFOs, held until the directory is back
+        await bring_up(env, rng)
+        await task
+        await env.settle()
+        discarded = sum(1 for t in env.history if t.discarded)
+        dut._log.info("reset round %d: %d accepted lookups discarded so far", round_index, discarded)
+    await env.finish()
