@@ -825,6 +825,11 @@ class XlateModel:
         if self.cmd_done_state != "set":
             self.cmd_done_state = "unknown"
         if op == CmdOp.WRITE:
+            if None in (self.dir_base_lo, self.dir_base_hi, self.dir_capacity):
+                raise ModelError(
+                    f"WRITE at edge {edge} with data registers left undefined by a READ of an unwritten entry, "
+                    "which the testbench must write first"
+                )
             base = (self.dir_base_hi << 32 | self.dir_base_lo) & mask(params.addr_w) & ~(BASE_ALIGN - 1)
             entry = DirEntry(bool(self.dir_ctrl & 1), base, self.dir_capacity)
             self._open("WRITE", edge, "command", seq, 0, entry)
@@ -865,7 +870,10 @@ class XlateModel:
 
         byte_mask = sum(0xFF << (8 * i) for i in range(4) if strobe >> i & 1)
 
-        def merge(old: int, width_mask: int) -> int:
+        def merge(old: Optional[int], width_mask: int) -> Optional[int]:
+            # A register left undefined by a READ stays so until every byte is written
+            if old is None:
+                return data & width_mask if byte_mask == 0xFFFF_FFFF else None
             return ((old & ~byte_mask) | (data & byte_mask)) & width_mask
 
         if address == REG_CTRL:

@@ -278,6 +278,8 @@ class XlateEnv:
         self.regs = XlateRegisterPort(self, self.rng.randrange(1 << 30))
         self.status_reads: list[tuple[int, int]] = []
 
+        # APB command sequences under way, which hold back random invalidations
+        self.commands_active = 0
         self.figures: dict[str, Figure] = {}
         self.last_progress = 0
         self.ar_cycles: dict[int, tuple[int, Optional[int]]] = {}
@@ -466,19 +468,16 @@ class XlateEnv:
         since = cycle - self.reset_edge
         if since == 0:
             return True
+        # No acceptance before H + 2, where H is the release edge
+        if not self.in_reset and cycle >= self.release_cycle + FIRST_ACCEPT_AFTER_RELEASE:
+            self.reset_edge = None
+            return False
         names = RESET_FIRST + (RESET_SECOND if since >= 2 else ())
         for name in names:
             value = getattr(dut, name).value
             if not value.is_resolvable or int(value) != 0:
                 raise TestbenchError(f"{name} is {value} in cycle {cycle}, {since} cycles after the first edge with i_rst_n low")
-        if self.in_reset:
-            return True
-        # No acceptance before H + 2, where H is the release edge
-        if cycle < self.release_cycle + FIRST_ACCEPT_AFTER_RELEASE:
-            return True
-        if since >= 2:
-            self.reset_edge = None
-        return False
+        return True
 
     def _check_registered(self, name: str, before) -> None:
         after = getattr(self.dut, name).value
@@ -733,24 +732,39 @@ class XlateEnv:
             if transfer.cycle - issued > HANG_CYCLES:
                 self.fail(f"STATUS.BUSY still reads 1 {HANG_CYCLES} cycles after the command of cycle {issued}")
 
+    async def quiet_channel(self) -> None:
+        """Wait until no invalidation of the channel is queued or in progress,
+        because BUSY refuses the command registers meanwhile."""
+        await self.until(lambda: not (self.inv.queue or self.inv.open or self.inv.current), HANG_CYCLES, "the channel's invalidations done")
+
     async def command(self, op: CmdOp, kind: int = 0, seq: Optional[int] = None, block: Optional[int] = None) -> tuple[int, int, int]:
         """A command with its index and block, then BUSY polled to 0.
         Returns the access cycle of the CMD write and the two poll cycles."""
-        if seq is not None:
-            await self.regs.write(REG_DIR_INDEX, seq)
-        if block is not None:
-            await self.regs.write(REG_INV_BLOCK, block)
-        transfer = await self.regs.write(REG_CMD, command_word(op, kind))
-        last_busy, first_idle = await self.wait_command(transfer.cycle)
+        self.commands_active += 1
+        try:
+            await self.quiet_channel()
+            if seq is not None:
+                await self.regs.write(REG_DIR_INDEX, seq)
+            if block is not None:
+                await self.regs.write(REG_INV_BLOCK, block)
+            transfer = await self.regs.write(REG_CMD, command_word(op, kind))
+            last_busy, first_idle = await self.wait_command(transfer.cycle)
+        finally:
+            self.commands_active -= 1
         return transfer.cycle, last_busy, first_idle
 
     async def write_directory(self, seq: int, capacity: int, enabled: bool = True, base: Optional[int] = None) -> tuple[int, int, int]:
         """A WRITE command, returning what command returns."""
         base = self.base_of(seq) if base is None else base
-        await self.regs.write(REG_DIR_INDEX, seq)
-        for address, value in write_entry_fields(self.params, base, capacity, enabled):
-            await self.regs.write(address, value)
-        return await self.command(CmdOp.WRITE)
+        self.commands_active += 1
+        try:
+            await self.quiet_channel()
+            await self.regs.write(REG_DIR_INDEX, seq)
+            for address, value in write_entry_fields(self.params, base, capacity, enabled):
+                await self.regs.write(address, value)
+            return await self.command(CmdOp.WRITE)
+        finally:
+            self.commands_active -= 1
 
     async def wait_idle(self) -> None:
         start = self.cycle
@@ -955,7 +969,10 @@ async def random_traffic(env: XlateEnv, mix: TrafficMix, rng: random.Random, dis
                 tickets.append(env.lookup(port, seq, block, rng.randint(*mix.gap)))
                 sent += 1
 
-        # Software changes a mapped entry only with an invalidation after it
+        # Software changes a mapped entry only with an invalidation after it,
+        # and sends none while it drives the command registers
+        if env.commands_active:
+            continue
         roll = rng.random()
         seq = rng.choice(mix.sequences)
         block = rng.randrange(mix.blocks)

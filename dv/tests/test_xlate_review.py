@@ -3,13 +3,17 @@
 from __future__ import annotations
 
 import random
+from typing import Optional
 
 from test_xlate_basic import distinct_set_pairs, spaced_gap, warm
 from tkv_xlate_env import INV_DONE_BOUND, MERGED_AFTER_BEAT, XlateEnv, xlate_test
 from tkv_xlate_model import REG_CTRL, REG_DIR_GEN, CmdOp, InvKind, Status
 
 
-def reads_of(env: XlateEnv, address: int, since: int = 0) -> int:
+def reads_of(env: XlateEnv, address: int, since: Optional[int] = 0) -> int:
+    """AR handshakes of address at or after cycle since, none while since is not known."""
+    if since is None:
+        return 0
     return sum(1 for cycle, _, seen in env.axi.ar_log if seen == address and cycle >= since)
 
 
@@ -67,7 +71,9 @@ async def test_xlate_x1_slow_consumer_beside_fast_ports(dut):
     await env.until(lambda: all(t.taken_cycle is not None for t in cold), 4000, "the cold pairs answered")
     env.stall(0, False)
     await env.wait_inv(inv)
-    last_older = max(t.taken_cycle for t in held + fast + cold if t.accept_cycle < inv.accept_cycle)
+    # The lookups still in port 0's FIFO at the pick are not waited for
+    older = held + fast + cold
+    last_older = max(t.taken_cycle for t in older if t.accept_cycle < inv.accept_cycle and t.taken_cycle is not None and t.taken_cycle < inv.done_cycle)
     if inv.done_cycle > max(inv.accept_cycle, last_older) + INV_DONE_BOUND:
         env.fail(f"invalidation done at {inv.done_cycle}, {inv.done_cycle - last_older} cycles after the last older answer")
     await env.finish()
