@@ -845,7 +845,8 @@ class XlateModel:
                 load["dir_capacity"] = entry.capacity
             else:
                 load["dir_base_lo"] = None
-                load["dir_base_hi"] = None
+                # DIR_BASE_HI has no bits at ADDR_W 32
+                load["dir_base_hi"] = None if params.addr_w > 32 else 0
                 load["dir_capacity"] = None
             self.read_load = load
 

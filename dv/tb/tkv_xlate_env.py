@@ -14,6 +14,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge
 
+from overlap import format_overlap, overlap_shares
 from tkv_apb import RegisterPort
 from tkv_env import TestbenchError, TargetMiss
 from tkv_xlate_axi import AxiProtocolError, AxiReadSubordinate, Beat
@@ -901,9 +902,26 @@ class XlateEnv:
         if misses:
             raise TargetMiss(f"{self.test_name} on {self.build.name} missed: " + "; ".join(misses))
 
+    def port_contention(self) -> dict[int, float]:
+        """Share of time with 1 to NUM_PORTS ports holding lookups in flight,
+        each port's lookup lifetimes merged into its busy spans."""
+        spans = []
+        for port in range(self.params.num_ports):
+            lifetimes = sorted((t.accept_cycle, t.taken_cycle) for t in self.history if t.port == port and t.taken_cycle is not None)
+            for start, end in lifetimes:
+                if spans and spans[-1][2] == port and start <= spans[-1][1]:
+                    spans[-1] = (spans[-1][0], max(end, spans[-1][1]), port)
+                else:
+                    spans.append((start, end, port))
+        return overlap_shares([(start, end) for start, end, _ in spans], max_level=self.params.num_ports)
+
     async def finish(self, counters: bool = True) -> None:
         await self.settle()
         self.raise_error()
+        answered = [t for t in self.history if t.taken_cycle is not None]
+        self.dut._log.info("%s on %s: %d lookups answered over %d cycles", self.test_name, self.build.name, len(answered), self.cycle)
+        if answered:
+            self.dut._log.info("ports with lookups in flight, %s", format_overlap(self.port_contention()))
         if counters:
             await self.check_counters()
         self.check_figures()
