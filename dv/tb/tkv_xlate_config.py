@@ -10,7 +10,6 @@ from tkv_xlate_model import Params
 
 # Response entries that one port needs to be accepted in every cycle
 THROUGHPUT_RSP_DEPTH = 6
-DEFAULT_RSP_DEPTH = 8
 
 
 @dataclass(frozen=True)

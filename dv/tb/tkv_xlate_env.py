@@ -18,7 +18,7 @@ from overlap import format_overlap, overlap_shares
 from tkv_apb import RegisterPort
 from tkv_env import TestbenchError, TargetMiss
 from tkv_xlate_axi import AxiProtocolError, AxiReadSubordinate, Beat
-from tkv_xlate_config import DEFAULT_RSP_DEPTH, THROUGHPUT_RSP_DEPTH, XlateBuild, current
+from tkv_xlate_config import THROUGHPUT_RSP_DEPTH, XlateBuild, current
 from tkv_xlate_model import (
     ID_VALUE,
     INV_DONE_BOUND,
@@ -67,7 +67,7 @@ READ_DONE_BOUND = 6
 # Outputs that the reset clears one cycle after the first low edge, and the
 # ones that follow a cycle later
 RESET_FIRST = ("o_lk_ready", "o_lr_valid", "o_inv_ready", "o_inv_done", "o_axi_arvalid")
-RESET_SECOND = ("o_irq", "o_pready", "o_pslverr")
+RESET_SECOND = ("o_irq", "o_pslverr")
 FIRST_ACCEPT_AFTER_RELEASE = 2
 APB_AFTER_RELEASE = 2
 
@@ -277,15 +277,11 @@ class XlateEnv:
         self.apb = types.SimpleNamespace(lock=Lock())
         self.apb_setup: Optional[ApbSetup] = None
         self.regs = XlateRegisterPort(self, self.rng.randrange(1 << 30))
-        self.status_reads: list[tuple[int, int]] = []
 
         # APB command sequences under way, which hold back random invalidations
         self.commands_active = 0
         self.figures: dict[str, Figure] = {}
         self.last_progress = 0
-        self.ar_cycles: dict[int, tuple[int, Optional[int]]] = {}
-        self.read_latency: dict[int, int] = {}
-        self.ar_by_serial: dict[int, int] = {}
 
         dut.i_rst_n.value = 0
         dut.i_lk_valid.value = 0
@@ -478,6 +474,9 @@ class XlateEnv:
             value = getattr(dut, name).value
             if not value.is_resolvable or int(value) != 0:
                 raise TestbenchError(f"{name} is {value} in cycle {cycle}, {since} cycles after the first edge with i_rst_n low")
+        # An idle slave may hold PREADY at either value, but not unknown
+        if since >= 2 and not dut.o_pready.value.is_resolvable:
+            raise TestbenchError(f"o_pready is unknown in cycle {cycle}, {since} cycles after the first edge with i_rst_n low")
         return True
 
     def _check_registered(self, name: str, before) -> None:
@@ -589,8 +588,6 @@ class XlateEnv:
         else:
             value = int(dut.o_prdata.value)
             self.model.judge_read(setup.cycle, address, setup.expectation, value, error)
-            if address == REG_STATUS and not error:
-                self.status_reads.append((setup.cycle, value))
 
     def _invalidations(self, cycle: int, ticket: Optional[InvTicket]) -> None:
         ready = int(self.dut.o_inv_ready.value)
@@ -621,8 +618,7 @@ class XlateEnv:
             self.last_progress = cycle
 
     def _on_ar(self, cycle: int, arid: int, address: int, present: Optional[int]) -> None:
-        read = self.model.ar_handshake(cycle, arid, address, present)
-        self.ar_cycles[read.serial] = (cycle, present)
+        self.model.ar_handshake(cycle, arid, address, present)
 
     def _on_beat(self, beat: Beat) -> None:
         self.model.r_beat(beat.cycle, beat.rid, beat.data, beat.resp, beat.last)
@@ -865,12 +861,13 @@ class XlateEnv:
         ports = len({t.port for t in tickets})
         window = max(accepted) - min(t.present_cycle for t in tickets) + 1
         short = window - len(accepted)
-        if self.params.rsp_depth != DEFAULT_RSP_DEPTH and self.params.rsp_depth < THROUGHPUT_RSP_DEPTH:
+        if self.params.rsp_depth < THROUGHPUT_RSP_DEPTH:
             self.dut._log.info(
-                "%s not judged: %d of %d cycles short, the bound is stated for the default RSP_DEPTH and this build has %d",
+                "%s not judged: %d of %d cycles short, the bound needs %d response entries a port and this build has %d",
                 figure,
                 short,
                 window,
+                THROUGHPUT_RSP_DEPTH,
                 self.params.rsp_depth,
             )
             return
