@@ -278,6 +278,34 @@ async def test_xlate_throughput_all_ports(dut):
     if len(env.axi.ar_log) != reads:
         env.fail(f"{len(env.axi.ar_log) - reads} reads while every lookup should hit")
     env.measure_throughput(tickets, "cycles without acceptance, all ports")
+
+    # The round robin serves every port in turn, so no port falls behind by
+    # more than its FIFO and one turn of the others
+    last = [max(t.accept_cycle for t in tickets if t.port == port) for port in range(params.num_ports)]
+    if max(last) - min(last) > 2 * params.num_ports:
+        env.fail(f"the last acceptances of the ports spread from cycle {min(last)} to {max(last)}")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_table_wraps_address_space(dut):
+    """A table that starts 64 bytes below 2^ADDR_W, so its pair addresses
+    wrap to zero."""
+    env = await XlateEnv.create(dut, seed=10, budget=8000)
+    params = env.params
+    base = (1 << params.addr_w) - 64
+    for block in range(40):
+        env.map(1, block, 0x7000 + block, base=base)
+    await env.write_directory(1, 40, base=base)
+    await env.write_ctrl(True)
+    tickets = [env.lookup(block % params.num_ports, 1, block) for block in range(40)]
+    await env.settle()
+    for ticket in tickets:
+        if ticket.page != 0x7000 + ticket.block:
+            env.fail(f"{ticket.describe()} gave 0x{ticket.page:x}")
+    addresses = {address for _, _, address in env.axi.ar_log}
+    if 0x0 not in addresses or base + 0x38 not in addresses:
+        env.fail("the reads did not run from the top of the address space across zero")
     await env.finish()
 
 
