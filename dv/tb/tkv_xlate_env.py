@@ -912,9 +912,29 @@ class XlateEnv:
                     spans.append((start, end, port))
         return overlap_shares([(start, end) for start, end, _ in spans], max_level=self.params.num_ports)
 
+    def check_hit_order(self) -> None:
+        """Hits and directory answers complete 3 edges after their pick, and a
+        port picks in acceptance order and shows the oldest completed pick
+        first, so among them a port's responses keep acceptance order."""
+        for port in range(self.params.num_ports):
+            fixed = [
+                t
+                for t in self.history
+                if t.port == port and t.shown_cycle is not None and not t.discarded
+                and (t.status in (Status.SEQ_OFF, Status.RANGE) or self.is_hit(t))
+            ]
+            fixed.sort(key=lambda t: t.accept_cycle)
+            for older, newer in zip(fixed, fixed[1:]):
+                if newer.shown_cycle <= older.shown_cycle:
+                    self.fail(
+                        f"{newer.describe()} accepted at {newer.accept_cycle} was shown at {newer.shown_cycle}, "
+                        f"not after {older.describe()} accepted at {older.accept_cycle} and shown at {older.shown_cycle}"
+                    )
+
     async def finish(self, counters: bool = True) -> None:
         await self.settle()
         self.raise_error()
+        self.check_hit_order()
         answered = [t for t in self.history if t.taken_cycle is not None]
         self.dut._log.info("%s on %s: %d lookups answered over %d cycles", self.test_name, self.build.name, len(answered), self.cycle)
         if answered:
