@@ -380,3 +380,54 @@ async def test_xlate_ar_attributes_follow_ctrl(dut):
         await env.cycles(rng.randrange(1, 6))
     await env.settle()
     await env.finish()
+
+
+@xlate_test()
+async def test_xlate_counters_and_clears(dut):
+    """Counters against the model at idle, then cleared at idle, where a
+    write without strobe bit 0 clears nothing."""
+    env = await XlateEnv.create(dut, seed=11, budget=20000)
+    params = env.params
+    rng = random.Random(11)
+    for block in range(32):
+        env.map(1, block, 0x100 + block)
+    env.unmap(1, 31)
+    await env.start({1: 30})
+    for _ in range(120):
+        env.lookup(rng.randrange(params.num_ports), 1, rng.randrange(34), rng.randrange(3))
+    counters = await env.check_counters()
+    if counters["lookup"] != 120:
+        env.fail(f"CNT_LOOKUP reads {counters['lookup']} after 120 lookups")
+
+    transfer = await env.regs.access(REG_CNT_LOOKUP, write=True, data=0, strobe=0x2)
+    if transfer.error or await env.regs.read(REG_CNT_LOOKUP) != 120:
+        env.fail("a counter write without strobe bit 0 changed CNT_LOOKUP")
+    for address in (REG_CNT_LOOKUP, REG_CNT_HIT, REG_CNT_MISS, REG_CNT_MERGE, REG_CNT_BUS_ERROR):
+        await env.regs.write(address, 0xFFFF_FFFF, strobe=0x1)
+    if any(await env.regs.read_many([REG_CNT_LOOKUP, REG_CNT_HIT, REG_CNT_MISS, REG_CNT_MERGE, REG_CNT_BUS_ERROR])):
+        env.fail("a counter did not clear")
+    for _ in range(60):
+        env.lookup(rng.randrange(params.num_ports), 1, rng.randrange(34))
+    counters = await env.check_counters()
+    if counters["lookup"] != 60:
+        env.fail(f"CNT_LOOKUP reads {counters['lookup']} after a clear and 60 lookups")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_cmd_done_interrupt(dut):
+    env = await XlateEnv.create(dut, seed=12, budget=8000)
+    await env.regs.write(REG_IRQ_ENABLE, 1 << 3)
+    await env.command(CmdOp.INVALIDATE, InvKind.ALL)
+    await env.cycles(3)
+    if not await env.regs.read(REG_IRQ_STATUS) & (1 << 3) or int(dut.o_irq.value) != 1:
+        env.fail("CMD_DONE did not set IRQ_STATUS and raise o_irq after the command")
+    await env.regs.write(REG_IRQ_STATUS, 1 << 3)
+    await env.cycles(3)
+    if int(dut.o_irq.value) != 0:
+        env.fail("o_irq stayed high after CMD_DONE was cleared")
+    await env.command(CmdOp.READ, seq=0)
+    await env.cycles(3)
+    if not await env.regs.read(REG_IRQ_STATUS) & (1 << 3):
+        env.fail("a READ command did not set CMD_DONE")
+    await env.finish()
