@@ -230,6 +230,20 @@ async def test_xlate_statuses(dut):
     reads = {address for _, _, address in env.axi.ar_log}
     if any(env.address_of(t.seq, t.block) in reads for t in directory_answers if t.seq != 3):
         env.fail("a SEQ_OFF or RANGE lookup read the table")
+
+    # An unmapped half is never cached, so each lookup of it reads again
+    for block in (1, 4, 4):
+        before = len(env.axi.ar_log)
+        again = env.lookup(0, 2, block)
+        await env.settle()
+        if again.status != Status.NOT_MAPPED or len(env.axi.ar_log) != before + 1:
+            env.fail(f"block {block} gave {again.status} with {len(env.axi.ar_log) - before} reads, NOT_MAPPED from one read expected")
+
+    # Directory answers of a port alone have the hit latency
+    gap = 0 if params.rsp_depth >= 6 else spaced_gap(params.rsp_depth)
+    alone = [env.lookup(0, (1, 2, 4)[index % 3], 10 + index % 5, gap) for index in range(60)]
+    await env.settle()
+    env.measure_hits(alone, "directory answer latency")
     await env.finish()
 
 
