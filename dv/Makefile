@@ -1,4 +1,4 @@
-# Top-level cocotb tests of the page allocator, one Verilator build per parameter set
+# Top-level cocotb tests of the page allocator and the translation unit, one Verilator build per parameter set
 
 # Any Python with cocotb and pytest, such as the one of an activated venv
 PYTHON ?= python3
