@@ -1040,3 +1040,91 @@ def test_lookup_before_enable_is_never_answered():
     b.model.show_response(b.edge, 0, 1, int(SEQ_OFF), 0)
     b.model.take_response(b.edge, 0, 1)
     assert lookup.answered_under == b.model.reset_index
+
+
+# Cases from the protocol model check
+
+
+def test_append_seen_through_an_older_outstanding_read(bench):
+    """A lookup of an entry appended while the pair's read is out attaches
+    to that read and may be answered NOT_MAPPED from it. A lookup accepted
+    after the beat must read again."""
+    b = bench
+    b.directory(0, 0x0, 16)
+    m = b.model
+    a = b.edge + 1
+    first = m.accept_lookup(a, 0, 1, 0, 6)
+    m.ar_handshake(a + 5, 0, 0x18)
+    # The subordinate took the pair before software appended block 7
+    b.model.memory.map(0x0, 7, 0x77)
+    attached = m.accept_lookup(a + 7, 1, 1, 0, 7)
+    m.r_beat(a + 20, 0, pair_data(entry_value(0x66), 0), Resp.OKAY, 1)
+    m.show_response(a + 23, 0, 1, int(OK), 0x66)
+    m.take_response(a + 23, 0, 1)
+    m.show_response(a + 23, 1, 1, int(NOT_MAPPED), 0)
+    m.take_response(a + 23, 1, 1)
+    assert attached.from_read is first.from_read
+    later = m.accept_lookup(a + 24, 1, 2, 0, 7)
+    m.show_response(a + 30, 1, 2, int(NOT_MAPPED), 0)
+    with pytest.raises(ModelError):
+        m.take_response(a + 30, 1, 2)
+    assert later.first == later.last
+
+
+def test_beat_in_the_resolve_cycle_answers_the_lookup(bench):
+    """Picked at a+1, the lookup is in resolve when the beat of its pair's
+    read arrives at a+3, takes the beat, completes at a+4 and is valid at a+6."""
+    b = bench
+    b.directory(0, 0x0, 16)
+    m = b.model
+    a = b.edge + 10
+    m.accept_lookup(a - 8, 0, 1, 0, 2)
+    m.ar_handshake(a - 3, 0, 0x8)
+    late = m.accept_lookup(a, 1, 1, 0, 3)
+    m.r_beat(a + 3, 0, pair_data(entry_value(0x20), entry_value(0x30)), Resp.OKAY, 1)
+    m.show_response(a + 6, 1, 1, int(OK), 0x30)
+    m.take_response(a + 6, 1, 1)
+    assert late.from_read.r_edge == a + 3
+
+
+def test_mshr_allocated_at_the_invalidation_pick_serves_newer_lookups(bench):
+    """The MSHR of an older lookup, allocated in the cycle that a PAIR is
+    picked, is not stale. Its AR is after the acceptance, so a newer lookup
+    that attaches to it gets the page that software wrote before the PAIR."""
+    b = bench
+    b.directory(3, 0x300, 16)
+    m = b.model
+    t = b.edge + 10
+    older = m.accept_lookup(t - 1, 0, 1, 3, 4)
+    m.memory.map(0x300, 4, 0x444)
+    m.accept_invalidation(t, InvKind.PAIR, 3, 4)
+    newer = m.accept_lookup(t + 1, 1, 1, 3, 5)
+    m.ar_handshake(t + 4, 0, 0x310)
+    m.r_beat(t + 9, 0, pair_data(entry_value(0x444), entry_value(0x555)), Resp.OKAY, 1)
+    m.show_response(t + 12, 0, 1, int(OK), 0x444)
+    m.take_response(t + 12, 0, 1)
+    m.show_response(t + 12, 1, 1, int(OK), 0x555)
+    m.take_response(t + 12, 1, 1)
+    m.inv_done(t + 13)
+    assert older.from_read is newer.from_read
+
+
+def test_invalidation_accepted_before_a_remap_does_not_fence_it(bench):
+    """Only an invalidation accepted after a change of the table covers it.
+    A lookup after both may still get the old page from a read that went out
+    before the remap."""
+    b = bench
+    b.directory(3, 0x300, 16)
+    m = b.model
+    t = b.edge + 10
+    fence = m.accept_invalidation(t, InvKind.PAIR, 3, 8)
+    m.inv_done(t + 2)
+    waiting = m.accept_lookup(t + 3, 0, 1, 3, 8)
+    m.ar_handshake(t + 8, 0, 0x320)
+    m.memory.map(0x300, 8, 0x888)
+    after = m.accept_lookup(t + 9, 1, 1, 3, 8)
+    m.r_beat(t + 12, 0, pair_data(entry_value(0x111), 0), Resp.OKAY, 1)
+    for port, lookup in ((0, waiting), (1, after)):
+        m.show_response(t + 15, port, 1, int(OK), 0x111)
+        m.take_response(t + 15, port, 1)
+        assert lookup.answered_under == fence.index
