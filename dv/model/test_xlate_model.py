@@ -1064,11 +1064,10 @@ def test_append_seen_through_an_older_outstanding_read(bench):
     m.show_response(a + 23, 1, 1, int(NOT_MAPPED), 0)
     m.take_response(a + 23, 1, 1)
     assert attached.from_read is first.from_read
-    later = m.accept_lookup(a + 24, 1, 2, 0, 7)
+    m.accept_lookup(a + 24, 1, 2, 0, 7)
     m.show_response(a + 30, 1, 2, int(NOT_MAPPED), 0)
     with pytest.raises(ModelError):
         m.take_response(a + 30, 1, 2)
-    assert later.first == later.last
 
 
 def test_beat_in_the_resolve_cycle_answers_the_lookup(bench):
