@@ -1127,3 +1127,48 @@ def test_invalidation_accepted_before_a_remap_does_not_fence_it(bench):
         m.show_response(t + 15, port, 1, int(OK), 0x111)
         m.take_response(t + 15, port, 1)
         assert lookup.answered_under == fence.index
+
+
+def test_fill_in_the_cycle_of_an_all_pick_is_not_a_source_after_it(bench):
+    """The beat of a read issued before an ALL arrives in the cycle that the
+    ALL is picked. Its fill must lose, so a lookup accepted with or after the
+    ALL cannot be answered from it."""
+    b = bench
+    b.directory(2, 0x200, 16)
+    m = b.model
+    t = b.edge + 10
+    older = m.accept_lookup(t - 8, 0, 1, 2, 0)
+    m.ar_handshake(t - 3, 0, 0x200)
+    m.accept_invalidation(t, InvKind.ALL, 0, 0)
+    newer = m.accept_lookup(t + 1, 1, 1, 2, 1)
+    m.r_beat(t + 1, 0, pair_data(entry_value(0xA0), entry_value(0xA1)), Resp.OKAY, 1)
+    m.show_response(t + 4, 0, 1, int(OK), 0xA0)
+    m.take_response(t + 4, 0, 1)
+    m.inv_done(t + 5)
+    m.show_response(t + 7, 1, 1, int(OK), 0xA1)
+    with pytest.raises(ModelError):
+        m.take_response(t + 7, 1, 1)
+    assert older.from_read is not None and newer.from_read is None
+
+
+def test_freed_mshr_index_taken_again_does_not_carry_old_waiters(bench):
+    """MSHR 0 ends its read of pair 0 and is taken again for pair 1. A lookup
+    of pair 0 that matched MSHR 0 before the beat must take that beat, not
+    the beat of the next read on the same ID."""
+    b = bench
+    b.directory(2, 0x200, 16)
+    m = b.model
+    a = b.edge + 10
+    m.accept_lookup(a, 0, 1, 2, 0)
+    m.ar_handshake(a + 5, 0, 0x200)
+    matched = m.accept_lookup(a + 6, 1, 1, 2, 1)
+    m.accept_lookup(a + 8, 0, 2, 2, 2)
+    m.r_beat(a + 9, 0, pair_data(entry_value(0x10), entry_value(0x11)), Resp.OKAY, 1)
+    m.show_response(a + 12, 0, 1, int(OK), 0x10)
+    m.take_response(a + 12, 0, 1)
+    m.ar_handshake(a + 12, 0, 0x208)
+    m.r_beat(a + 15, 0, pair_data(entry_value(0x20), entry_value(0x21)), Resp.OKAY, 1)
+    m.show_response(a + 18, 1, 1, int(OK), 0x20)
+    with pytest.raises(ModelError):
+        m.take_response(a + 18, 1, 1)
+    assert matched.from_read is None
