@@ -104,8 +104,10 @@ class AxiReadSubordinate:
         self.on_beat: Optional[Callable[[Beat], None]] = None
         self.check_attributes: Optional[Callable[[int, int, int], None]] = None
         self.held_arready: Optional[int] = None
-        # While beats are held, only this many more are sent
+        # While beats are held, only reads of these addresses and this many
+        # more are answered
         self.hold_beats = False
+        self.pass_addresses: set[int] = set()
         self.allow_beats = 0
         self._idle_outputs()
 
@@ -193,10 +195,14 @@ class AxiReadSubordinate:
             return Beat(cycle, self.rng.choice(free), self.rng.getrandbits(64), Resp.OKAY, 1, None)
 
         due = [read for read in self.reads.values() if read.due <= cycle]
-        if not due or (self.hold_beats and not self.allow_beats):
-            return None
         if self.hold_beats:
-            self.allow_beats -= 1
+            passing = [read for read in due if read.address in self.pass_addresses]
+            if not passing and due and self.allow_beats:
+                self.allow_beats -= 1
+                passing = due
+            due = passing
+        if not due:
+            return None
         due.sort(key=lambda read: (read.due, read.ar_cycle))
         read = self.rng.choice(due) if config.out_of_order else due[0]
 

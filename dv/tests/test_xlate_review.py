@@ -29,6 +29,7 @@ async def busy_every_mshr(env: XlateEnv, seq: int, ports: list[int]) -> list:
 def release_beats(env: XlateEnv) -> None:
     env.axi.hold_beats = False
     env.axi.allow_beats = 0
+    env.axi.pass_addresses = set()
 
 
 @xlate_test()
@@ -291,4 +292,53 @@ async def test_xlate_x1_lone_port_stall(dut):
         await env.cycles(rng.randint(1, 8))
     env.stall(0, False)
     await env.wait_inv(inv)
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_freed_mshr_taken_in_its_beat_cycle(dut):
+    """Every MSHR but one is held. Lookup A misses into the last one, and
+    around the cycle of its beat a lookup B of another pair takes the freed
+    MSHR while a lookup C of A's other half matches A's read. C is answered
+    from A's pair, never from B's, and reads nothing of its own."""
+    env = await XlateEnv.create(dut, seed=18, budget=80000)
+    params = env.params
+    s, other = 2, 3
+    for block in range(64):
+        env.map(s, block, 0x2000 + block)
+    for block in range(2 * params.num_mshr):
+        env.map(other, block, 0x3000 + block)
+    await env.start({s: 64, other: 2 * params.num_mshr})
+    latency = 12
+    env.axi.config.latency = (latency, latency)
+    env.axi.hold_arready(1)
+    second_port = 1 % params.num_ports
+    for offset in range(-4, 4):
+        env.axi.hold_beats = True
+        env.axi.pass_addresses = {env.address_of(s, 10), env.address_of(s, 40)}
+        holders = [env.lookup(index % params.num_ports, other, 2 * index) for index in range(params.num_mshr - 1)]
+        await env.until(lambda: env.axi.outstanding() == params.num_mshr - 1, 300, "every MSHR but one outstanding")
+        first = env.lookup(0, s, 10)
+        address = env.address_of(s, 10)
+        await env.until(lambda: any(seen == address and cycle > env.cycle - 50 for cycle, _, seen in env.axi.ar_log), 100, "A's read issued")
+        ar = max(cycle for cycle, _, seen in env.axi.ar_log if seen == address)
+        beat = ar + latency
+
+        await env.until(lambda: env.cycle >= beat - 4 + offset, 100, "B's cycle")
+        b_ticket = env.lookup(second_port, s, 40)
+        await env.cycles(1)
+        c_ticket = env.lookup(0, s, 11)
+        await env.until(lambda: all(t.taken_cycle is not None for t in (first, b_ticket, c_ticket)), 400, "A, B and C answered")
+        if c_ticket.status != Status.OK or c_ticket.page != 0x2000 + 11:
+            env.fail(f"offset {offset}: C gave {c_ticket.status} 0x{c_ticket.page:x}, A's pair holds 0x{0x2000 + 11:x}")
+        if b_ticket.page != 0x2000 + 40 or first.page != 0x2000 + 10:
+            env.fail(f"offset {offset}: A gave 0x{first.page:x} and B 0x{b_ticket.page:x}")
+        if reads_of(env, address, first.accept_cycle) != 1:
+            env.fail(f"offset {offset}: A's pair was read {reads_of(env, address, first.accept_cycle)} times")
+        release_beats(env)
+        await env.settle()
+        if any(t.status != Status.OK for t in holders):
+            env.fail(f"offset {offset}: a held read was not answered OK")
+        await env.check_counters()
+        await env.command(CmdOp.INVALIDATE, InvKind.ALL)
     await env.finish()
