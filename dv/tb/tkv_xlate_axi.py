@@ -14,8 +14,8 @@ ARLEN_ONE = 0
 ARSIZE_8B = 3
 ARBURST_INCR = 1
 ARLOCK_NORMAL = 0
-# Testbench cycle c ends at edge c, so the cycle that starts at r+2 is r+3
-REPRESENT_AFTER_BEAT = 3
+# Testbench cycle c ends at edge c, so the cycle that starts at r+1 is r+2
+REPRESENT_AFTER_BEAT = 2
 
 
 class AxiProtocolError(AssertionError):
@@ -95,7 +95,7 @@ class AxiReadSubordinate:
         self.ar = ArState()
         self.history: list[Beat] = []
         # Edge of the last beat of each ID, which is presented again from
-        # the cycle that starts at that edge plus 2
+        # the cycle that starts at that edge plus 1
         self.last_beat: dict[int, int] = {}
         self.ar_log: list[tuple[int, int, int]] = []
         # Cycles with AR valid and ready low, and reads waiting for AR

@@ -7,7 +7,7 @@ from typing import Optional
 
 from test_xlate_basic import distinct_set_pairs, spaced_gap, warm
 from tkv_xlate_env import INV_DONE_BOUND, MERGED_AFTER_BEAT, XlateEnv, xlate_test
-from tkv_xlate_model import REG_CTRL, REG_DIR_GEN, CmdOp, InvKind, Status
+from tkv_xlate_model import REG_CNT_HIT, REG_CNT_MERGE, REG_CTRL, REG_DIR_GEN, COUNTERS, CmdOp, InvKind, Status
 
 
 def reads_of(env: XlateEnv, address: int, since: Optional[int] = 0) -> int:
@@ -300,7 +300,9 @@ async def test_xlate_freed_mshr_taken_in_its_beat_cycle(dut):
     """Every MSHR but one is held. Lookup A misses into the last one, and
     around the cycle of its beat a lookup B of another pair takes the freed
     MSHR while a lookup C of A's other half matches A's read. C is answered
-    from A's pair, never from B's, and reads nothing of its own."""
+    from A's pair, never from B's, and reads nothing of its own. C is a
+    merged miss when the beat comes 3 or more edges after its acceptance,
+    and a hit when the beat is at or before it."""
     env = await XlateEnv.create(dut, seed=18, budget=80000)
     params = env.params
     s, other = 2, 3
@@ -314,6 +316,9 @@ async def test_xlate_freed_mshr_taken_in_its_beat_cycle(dut):
     env.axi.hold_arready(1)
     second_port = 1 % params.num_ports
     for offset in range(-4, 4):
+        await env.wait_idle()
+        for counter in COUNTERS:
+            await env.regs.write(counter, 0, strobe=0x1)
         env.axi.hold_beats = True
         env.axi.pass_addresses = {env.address_of(s, 10), env.address_of(s, 40)}
         holders = [env.lookup(index % params.num_ports, other, 2 * index) for index in range(params.num_mshr - 1)]
@@ -340,5 +345,12 @@ async def test_xlate_freed_mshr_taken_in_its_beat_cycle(dut):
         if any(t.status != Status.OK for t in holders):
             env.fail(f"offset {offset}: a held read was not answered OK")
         await env.check_counters()
+        beat_edge = next(b.cycle for b in reversed(env.axi.history) if b.read is not None and b.read.address == address)
+        lead = beat_edge - c_ticket.accept_cycle
+        merges, hits = await env.regs.read_many([REG_CNT_MERGE, REG_CNT_HIT])
+        if lead >= 3 and (merges, hits) != (1, 0):
+            env.fail(f"offset {offset}: beat {lead} edges after C's acceptance, CNT_MERGE {merges} and CNT_HIT {hits}, C is a merged miss")
+        if lead <= 0 and (merges, hits) != (0, 1):
+            env.fail(f"offset {offset}: beat {-lead} edges before C's acceptance, CNT_MERGE {merges} and CNT_HIT {hits}, C is a hit")
         await env.command(CmdOp.INVALIDATE, InvKind.ALL)
     await env.finish()
