@@ -100,8 +100,8 @@ it took 23 minutes.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and the C header through the C compiler |
-| `make test` | Unit tests, the model's own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
+| `make lint` | Verilator `-Wall` and slang on the default, small and mid builds, and both C headers through the C compiler |
+| `make test` | Unit tests, the reference models' own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
 | `make formal` | Ten SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
@@ -111,6 +111,7 @@ it took 23 minutes.
 | `make synth-placed-pnr`, `make synth-placed-default` | The same builds placed, repaired by the flow's post-placement timing repair and timed, outside CI (`PLACED_CORES` sets the cores) |
 | `make pnr` | Place and route at 2^14 pages, one run a unit (`pnr-<unit>`, `PNR_CORES` sets the cores), and the table of their figures (`pnr-table`), which fails when a unit misses a target, outside CI |
 | `make gls` | The small build synthesized by the flow and one top-level test on its netlist in Icarus, outside CI |
+| `make model` | The two Murphi models of the translation unit's protocol, outside CI |
 | `make -C dv sweep` | The 27 corners of the parameter ranges, outside CI (`make -C dv -k -j2 sweep COMPILE_JOBS=1`, then `make -C dv sweep-targets`) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and
@@ -348,6 +349,47 @@ only `test_random_mixed` at MAX_ORDER 4 and four tests at MAX_ORDER 7, so
 they never drain the pool or measure the delay of an allocation by a free.
 The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 
+## Translation unit
+
+The KV block-table translation unit is the first companion block. It is a
+block of its own, with top `tkv_xlate_top`, and it never needs the
+allocator. An attention engine names a KV page by sequence and logical block,
+and the unit returns the physical page index from that sequence's block table
+in HBM, read over AXI4 and cached in its own TLB.
+
+```
+ i_lk[p] --> port FIFOs --> pick --> read --> compare --> resolve --+--> response entries --> o_lr[p]
+ i_inv  ---> invalidation --^        (directory, TLB set,           |    (RSP_DEPTH per port)
+ APB4 <----> register block          MSHR match, fill bypass)       +--> MSHRs <--> AXI4 AR/R
+ o_irq <---+
+```
+
+Its ports, registers, ordering and invalidation rules and figures are
+specified in [doc/xlate_interface.rst](doc/xlate_interface.rst), and its
+design in [doc/xlate_architecture.rst](doc/xlate_architecture.rst). What
+exists so far:
+
+| Part | Where | State |
+| --- | --- | --- |
+| Package of shared definitions, file lists, C register header | `rtl/tkv_xlate_pkg.sv`, `rtl/tkv_xlate_*.f`, `sw/include/tkv_xlate_regs.h` | The header compiles in `make lint` |
+| Murphi models of the invalidation and fill protocol, one of the messages and one of the pipeline cycle by cycle | `dv/murphi/` | `make model` passes, outside CI (see below) |
+| Transaction-level reference model and its hand-worked checks | `dv/model/tkv_xlate_model.py`, `test_xlate_model.py` | Run in `make test` |
+| AXI4 read subordinate with fault injection, protocol checker, environment and 35 top-level tests on four builds | `dv/tb/tkv_xlate_*.py`, `dv/tests/test_xlate_*.py` | Cannot run, because the RTL is not written |
+| RTL of the units and `tkv_xlate_top` | | Not written |
+
+`make model` (apt package rumur, its C compiled with `-O2 -mcx16`) checks
+that no response after an invalidation's done carries an old translation,
+that no key has two live MSHRs or two valid ways, that every lookup is
+answered exactly once, and that nothing deadlocks, at two ports, one set of
+two ways, two MSHRs, GEN_W 2 and two pairs of one sequence. The message model
+reached 3,734,005 states in 224 s and the pipeline model 4,160,015 states in
+186 s on two threads. Each finds the failing case of its review rows (X1, X3
+and X4 in the message model, X2 and X5 in the pipeline model) when that row's
+fix is left out of a scratch copy. The models are cut down to finish within
+five minutes, and `doc/xlate_interface.rst` says what they leave out.
+`make -C dv test-xlate` will run the top-level tests, and stops with a
+message while `rtl/tkv_xlate_top.sv` does not exist.
+
 ## Release
 
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
@@ -361,9 +403,11 @@ was run for each figure is named beside it above.
 
 Each item gives what is missing or missed and why.
 
-- The companion blocks (a KV block-table translation unit with its own TLB,
-  a reference-count and copy-on-write engine, a page-migration DMA) are not
-  built. This repository holds the allocator alone so far.
+- The translation unit has its specification, design, package, register
+  header, protocol models, reference model and testbench, but no RTL, so its
+  35 top-level tests have never run (`make -C dv test-xlate` stops). The
+  reference-count and copy-on-write engine and the page-migration DMA are not
+  started.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
   the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
   two attempts. The paths end at a free map's busy-soon flag and the front
@@ -439,9 +483,6 @@ Each item gives what is missing or missed and why.
   word. Both cost cycles only.
 - The mark buffer cut saved no area (21,727 cells against 21,375,
   `make synth-unit-tkv_mark_buffer`).
-- `tkv_frontend` has 612 lines of logic, counted without comments and
-  assertions, past the 600 at which a module is to be split. Its stages
-  share the slot and hold registers.
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
