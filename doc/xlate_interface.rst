@@ -287,6 +287,12 @@ same cycle. The MSHR then writes the pair into the TLB (a fill), except when:
 
 The MSHR frees at its beat, whether or not it fills.
 
+A lookup of the same pair that is picked at edge ``p`` while the read is
+outstanding meets the beat at edge ``r`` as follows. If ``r <= p`` it finds
+the fill (a hit), or a miss that reads again when there was no fill or its
+half is unmapped. If ``r >= p+1`` it is answered from the beat as a merged
+miss.
+
 A lookup that is picked at the edge after its acceptance and misses while an
 MSHR is free, and whose read finds ARREADY high and no older read waiting for
 AR, is presented on AR from the edge 4 cycles after its acceptance, so the AR
@@ -524,22 +530,41 @@ Writing the models fixed these rules, which the text above now states:
   NOT_MAPPED by a read already outstanding. Software that needs every later
   lookup to see the append invalidates the pair after it.
 
-Counterexamples found while the models were written, and the directed test
-that replays each on the unit:
+Each counterexample that the models found, with a fix removed or in an
+earlier version of a model, is replayed on the unit by a directed test:
 
-- A freed MSHR taken again in the cycle of its beat. Lookup A of block
-  ``2i`` misses into the one MSHR ``m`` that the subordinate does not hold. In
-  the cycle of ``m``'s R beat, a lookup B of another pair is in resolve and
-  takes ``m`` for its own read, and a lookup C of block ``2i+1`` is in compare
-  and matches ``m``'s old read. A design that let C keep the index would
-  attach C to B's read and answer it with B's data. C must be answered from
-  A's beat and counted in CNT_MERGE, and B must read its own pair. The test
-  is ``test_xl_beat_frees_and_retakes_mshr``, which has not been written yet.
-- An invalidation accepted before a table change and picked after it. This was
-  a slip of a model's software side, not of the unit, and it is why a change
-  is covered only by invalidations accepted after it (`Legal answers`_). No
-  unit test is needed, but the reference model must tie a change to
-  acceptance in the same way.
+=============================================  ==============================================
+Counterexample                                 Directed test
+=============================================  ==============================================
+Two misses of one pair on consecutive picks    ``test_xlate_x2_two_misses_to_one_pair``
+(row X2)
+An unissued miss takes a freed MSHR while a    ``test_xlate_x5_pair_while_every_mshr_busy``
+miss of its pair is in resolve (row X5)
+A generation wraps with an unissued miss,      ``test_xlate_x3_generation_wrap_with_unissued_miss``
+which fills a way of the old generation (X3)
+A beat while a merged lookup is in resolve,    Not written yet. One port sends blocks ``2i``
+or in compare, leaves that lookup waiting on   and ``2i+1`` with 1 to 4 cycles between them,
+a freed MSHR                                   and the read latency is swept so that the beat
+                                               lands in every stage of the second lookup
+A freed MSHR taken again in its beat's cycle   ``test_xlate_freed_mshr_taken_in_its_beat_cycle``
+while a lookup in compare matches its old
+read, which would then get the new read's
+data
+A fill into a second way of its pair after a   Not written yet. The pair is cached with one
+lookup of its unmapped half                    half unmapped, software appends that half and
+                                               looks it up, and a lookup of the other half
+                                               still hits
+A fill at the edge that picks an ALL           Not written yet. A beat is timed at the pick of
+                                               an ALL, one edge after its acceptance, for a
+                                               pair that software changed before the ALL
+=============================================  ==============================================
+
+The pipeline model never needs the rule of the second-way fill, because no
+half is unmapped there, and neither model reaches the case of the fill at an
+ALL's pick at its size, so that rule rests on reasoning. A further slip, an invalidation accepted before a table change and
+picked after it, was in a model's software side and not in the unit. It is why
+a change is covered only by invalidations accepted after it, and the
+reference model must tie a change to acceptance in the same way.
 
 Reset
 -----
