@@ -848,9 +848,10 @@ Translation unit
 The plan of the translation unit was reviewed before any of its RTL was
 written, by reviewers who had no part in it and read only the requirements and
 the plan. Rows X1 to X5 are their findings. Each fix is described in
-``xlate_architecture.rst``. The directed tests named below belong to the
-translation unit's test plan and have not been written yet, so no row is
-covered by a test so far.
+``xlate_architecture.rst``. The directed tests named below are the
+translation unit's tests in ``dv/tests/test_xlate_review.py``. None of them
+has run yet, because the unit's RTL is not written, so no row is covered by a
+passing test so far.
 
 .. list-table::
    :header-rows: 1
@@ -877,7 +878,8 @@ covered by a test so far.
        entry, and the R beat completes every waiting entry in one cycle, so
        an MSHR frees at its beat and no answer waits for space. There is no
        shared park buffer.
-     - ``test_xl_stalled_port_keeps_others`` (directed, not yet written)
+     - ``test_xlate_x1_slow_consumer_beside_fast_ports`` and
+       ``test_xlate_x1_lone_port_stall``, not yet run
    * - X2
      - Blocks 2i and 2i+1 accepted on consecutive cycles. L1 allocated MSHR
        M1 in resolve while L2 was in compare and saw no MSHR, so L2
@@ -890,7 +892,8 @@ covered by a test so far.
        cycle of its broadcast takes the broadcast data. A fill writes the way
        that held its pair when the miss looked. At most one non-stale MSHR
        and one valid way of the current generation per pair.
-     - ``test_xl_adjacent_blocks_one_read`` (directed, not yet written)
+     - ``test_xlate_x2_two_misses_to_one_pair`` and
+       ``test_xlate_x2_fill_meets_lookup``, not yet run
    * - X3
      - GEN_W 2, generation 3, every MSHR busy, lookup U of (s, 10) unissued
        with key generation 3. A sequence invalidation wraps the generation
@@ -906,7 +909,7 @@ covered by a test so far.
        invalidation is not done while a lookup picked before it is
        outstanding, so the generation cannot come back to U's value before
        U's read has answered and dropped its fill.
-     - ``test_xl_generation_wrap_unissued`` (directed, not yet written)
+     - ``test_xlate_x3_generation_wrap_with_unissued_miss``, not yet run
    * - X4
      - CTRL.ENABLE is cleared to reprogram the directory while accepted
        lookups sit in the input FIFOs. A directory write is an invalidation
@@ -918,7 +921,7 @@ covered by a test so far.
        command is picked ahead of every lookup. Lookups still in their FIFOs
        are of the new epoch and are not waited for, so an invalidation
        completes while the FIFOs are held.
-     - ``test_xl_invalidate_while_disabled`` (directed, not yet written)
+     - ``test_xlate_x4_enable_cleared_with_full_fifos``, not yet run
    * - X5
      - Every MSHR busy, blocks 20 and 21 of s on consecutive cycles, both in
        one pair. L1 goes unissued in resolve while L2 compares. Next cycle
@@ -930,4 +933,4 @@ covered by a test so far.
        queue's taker allocates in the same cycle, so L2 attaches to MSHR 3.
        A miss in resolve never allocates while an unissued miss waits, so
        at most one MSHR is allocated per cycle.
-     - ``test_xl_unissued_take_attaches`` (directed, not yet written)
+     - ``test_xlate_x5_pair_while_every_mshr_busy``, not yet run
