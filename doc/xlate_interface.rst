@@ -288,10 +288,10 @@ same cycle. The MSHR then writes the pair into the TLB (a fill), except when:
 The MSHR frees at its beat, whether or not it fills.
 
 Take a read of a pair whose beat is at edge ``r``, and a lookup of the same
-pair picked at edge ``p``. If ``r <= p`` the lookup finds the fill (a hit),
-or it misses and reads again when there was no fill or its half is unmapped.
-If the read was outstanding at ``p`` and ``r >= p+1``, the lookup is answered
-from the beat as a merged miss.
+pair picked at edge ``p``. If ``r <= p`` the lookup finds the fill (a hit), or
+it misses and reads again when there was no fill or its half is unmapped. If
+the read's MSHR already held it at ``p`` and ``r >= p+1``, the lookup is
+answered from the beat as a merged miss.
 
 A lookup that is picked at the edge after its acceptance and misses while an
 MSHR is free, and whose read finds ARREADY high and no older read waiting for
