@@ -501,17 +501,43 @@ of three small scenarios: a generation that wraps and comes back, a consumer
 that stalls or stops, and a spell of CTRL.ENABLE at 0 with a directory WRITE.
 It leaves out BUS_ERROR, appended entries and the pipeline's timing, because
 a resolve there is one step with its pick, and it takes unissued misses in
-any order rather than oldest first.
+any order rather than oldest first. It proves liveness: every lookup of a port
+whose consumer keeps taking responses is answered.
 
 The pipeline model steps the pick, read, compare and resolve stages one
 cycle at a time, with exactly the bypasses of the microarchitecture, so it
 covers the races of review rows X2 and X5. It runs four lookups and two
 invalidations (PAIR and SEQ, with ALL only as the wrap of a SEQ) on two
-pairs, with a one-lookup input register per port, consumers that are always
-ready, and no CTRL.ENABLE, BUS_ERROR or unmap. Its progress is checked by
-invariants rather than a liveness proof: every picked lookup is in a stage or
-an entry, and no unissued miss is left beside a free MSHR at the end of a
-cycle.
+pairs, with a one-lookup input register per port, a fixed priority in place
+of the round robin, consumers that are always ready, and no CTRL.ENABLE,
+BUS_ERROR or unmap. Its progress is checked by invariants, because rumur's
+liveness proof did not finish at this size: every picked lookup is in a stage
+or an entry, and no unissued miss is left beside a free MSHR at the end of a
+cycle. Neither model checks starvation between ports or between unissued
+misses.
+
+The last run of ``make model`` (rumur with its C compiled at ``-O2 -mcx16``,
+two threads, a limit of 300 s) gave:
+
+==================  ==========  =======  =====================================
+Model               States      Time     Result
+==================  ==========  =======  =====================================
+Message model       3,734,005   224 s    No error, liveness proved
+Pipeline model      4,160,015   186 s    No error, invariants only
+==================  ==========  =======  =====================================
+
+The message model took 283 s on one thread, so on a busy machine it comes
+close to the limit.
+
+Copies of the models with one fix removed (deliberate test faults, never
+switches in the models) reach the cases of the review rows. Without the port's
+own response entries the message model fails liveness (row X1). Without the
+generation compare of the fill it answers a freed page after 15 steps (X3).
+Without the match on the allocation of the same cycle, or on the taker of the
+same cycle, the pipeline model has two live MSHRs of one key after 6 and 10
+cycles (X2, X5). Without the beat reaching a lookup in resolve or in compare,
+it leaves a lookup waiting on a freed MSHR after 7 and 8 cycles. The run with
+the epoch set at acceptance (X4) has no recorded result.
 
 Writing the models fixed these rules, which the text above now states:
 
