@@ -568,29 +568,32 @@ An unissued miss takes a freed MSHR while a    ``test_xlate_x5_pair_while_every_
 miss of its pair is in resolve (row X5)
 A generation wraps with an unissued miss,      ``test_xlate_x3_generation_wrap_with_unissued_miss``
 which fills a way of the old generation (X3)
-A beat while a merged lookup is in resolve,    Not written yet. One port sends blocks ``2i``
-or in compare, leaves that lookup waiting on   and ``2i+1`` with 1 to 4 cycles between them,
-a freed MSHR                                   and the read latency is swept so that the beat
-                                               lands in every stage of the second lookup
+A beat while a merged lookup is in resolve,    Not among the tests so far. One port sends
+or in compare, leaves that lookup waiting on   blocks ``2i`` and ``2i+1`` with 1 to 4 cycles
+a freed MSHR                                   between them, and the read latency is swept so
+                                               that the beat lands in every stage of the
+                                               second lookup
 A freed MSHR taken again in its beat's cycle   ``test_xlate_freed_mshr_taken_in_its_beat_cycle``
 while a lookup in compare matches its old
 read, which would then get the new read's
 data
-A fill into a second way of its pair after a   Not written yet. The pair is cached with one
-lookup of its unmapped half                    half unmapped, software appends that half and
-                                               looks it up, and a lookup of the other half
-                                               still hits
-A fill at the edge that picks an ALL           Not written yet. A beat is timed at the pick of
-                                               an ALL, one edge after its acceptance, for a
-                                               pair that software changed before the ALL
+A fill into a second way of its pair after a   Not among the tests so far. The pair is cached
+lookup of its unmapped half                    with one half unmapped, software appends that
+                                               half and looks it up, and a lookup of the
+                                               other half still hits
+A fill at the edge that picks an ALL           Not among the tests so far. A beat is timed at
+                                               the pick of an ALL, one edge after its
+                                               acceptance, for a pair that software changed
+                                               before the ALL
 =============================================  ==============================================
 
 The pipeline model never needs the rule of the second-way fill, because no
 half is unmapped there, and neither model reaches the case of the fill at an
-ALL's pick at its size, so that rule rests on reasoning. A further slip, an invalidation accepted before a table change and
-picked after it, was in a model's software side and not in the unit. It is why
-a change is covered only by invalidations accepted after it, and the
-reference model must tie a change to acceptance in the same way.
+ALL's pick at its size, so that rule rests on reasoning. A further slip, an
+invalidation accepted before a table change and picked after it, was in a
+model's software side and not in the unit. It is why a change is covered only
+by invalidations accepted after it, and the reference model must tie a change
+to acceptance in the same way.
 
 Reset
 -----
