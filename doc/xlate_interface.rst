@@ -287,6 +287,12 @@ same cycle. The MSHR then writes the pair into the TLB (a fill), except when:
 
 The MSHR frees at its beat, whether or not it fills.
 
+Take a read of a pair whose beat is at edge ``r``, and a lookup of the same
+pair picked at edge ``p``. If ``r <= p`` the lookup finds the fill (a hit), or
+it misses and reads again when there was no fill or its half is unmapped. If
+the read's MSHR already held it at ``p`` and ``r >= p+1``, the lookup is
+answered from the beat as a merged miss.
+
 A lookup that is picked at the edge after its acceptance and misses while an
 MSHR is free, and whose read finds ARREADY high and no older read waiting for
 AR, is presented on AR from the edge 4 cycles after its acceptance, so the AR
@@ -495,17 +501,43 @@ of three small scenarios: a generation that wraps and comes back, a consumer
 that stalls or stops, and a spell of CTRL.ENABLE at 0 with a directory WRITE.
 It leaves out BUS_ERROR, appended entries and the pipeline's timing, because
 a resolve there is one step with its pick, and it takes unissued misses in
-any order rather than oldest first.
+any order rather than oldest first. It proves liveness: every lookup of a port
+whose consumer keeps taking responses is answered.
 
 The pipeline model steps the pick, read, compare and resolve stages one
 cycle at a time, with exactly the bypasses of the microarchitecture, so it
 covers the races of review rows X2 and X5. It runs four lookups and two
 invalidations (PAIR and SEQ, with ALL only as the wrap of a SEQ) on two
-pairs, with a one-lookup input register per port, consumers that are always
-ready, and no CTRL.ENABLE, BUS_ERROR or unmap. Its progress is checked by
-invariants rather than a liveness proof: every picked lookup is in a stage or
-an entry, and no unissued miss is left beside a free MSHR at the end of a
-cycle.
+pairs, with a one-lookup input register per port, a fixed priority in place
+of the round robin, consumers that are always ready, and no CTRL.ENABLE,
+BUS_ERROR or unmap. Its progress is checked by invariants, because rumur's
+liveness proof did not finish at this size: every picked lookup is in a stage
+or an entry, and no unissued miss is left beside a free MSHR at the end of a
+cycle. Neither model checks starvation between ports or between unissued
+misses.
+
+The last run of ``make model`` (rumur with its C compiled at ``-O2 -mcx16``,
+two threads, a limit of 300 s) gave:
+
+==================  ==========  =======  =====================================
+Model               States      Time     Result
+==================  ==========  =======  =====================================
+Message model       3,734,005   224 s    No error, liveness proved
+Pipeline model      4,160,015   186 s    No error, invariants only
+==================  ==========  =======  =====================================
+
+The message model took 283 s on one thread, so on a busy machine it comes
+close to the limit.
+
+Copies of the models with one fix removed (deliberate test faults, never
+switches in the models) reach the cases of the review rows. Without the port's
+own response entries the message model fails liveness (row X1). Without the
+generation compare of the fill it answers a freed page after 15 steps (X3).
+Without the match on the allocation of the same cycle, or on the taker of the
+same cycle, the pipeline model has two live MSHRs of one key after 6 and 10
+cycles (X2, X5). Without the beat reaching a lookup in resolve or in compare,
+it leaves a lookup waiting on a freed MSHR after 7 and 8 cycles. The run with
+the epoch set at acceptance (X4) has no recorded result.
 
 Writing the models fixed these rules, which the text above now states:
 
@@ -524,22 +556,44 @@ Writing the models fixed these rules, which the text above now states:
   NOT_MAPPED by a read already outstanding. Software that needs every later
   lookup to see the append invalidates the pair after it.
 
-Counterexamples found while the models were written, and the directed test
-that replays each on the unit:
+Each counterexample that the models found, with a fix removed or in an
+earlier version of a model, is replayed on the unit by a directed test:
 
-- A freed MSHR taken again in the cycle of its beat. Lookup A of block
-  ``2i`` misses into the one MSHR ``m`` that the subordinate does not hold. In
-  the cycle of ``m``'s R beat, a lookup B of another pair is in resolve and
-  takes ``m`` for its own read, and a lookup C of block ``2i+1`` is in compare
-  and matches ``m``'s old read. A design that let C keep the index would
-  attach C to B's read and answer it with B's data. C must be answered from
-  A's beat and counted in CNT_MERGE, and B must read its own pair. The test
-  is ``test_xl_beat_frees_and_retakes_mshr``, which has not been written yet.
-- An invalidation accepted before a table change and picked after it. This was
-  a slip of a model's software side, not of the unit, and it is why a change
-  is covered only by invalidations accepted after it (`Legal answers`_). No
-  unit test is needed, but the reference model must tie a change to
-  acceptance in the same way.
+=============================================  ==============================================
+Counterexample                                 Directed test
+=============================================  ==============================================
+Two misses of one pair on consecutive picks    ``test_xlate_x2_two_misses_to_one_pair``
+(row X2)
+An unissued miss takes a freed MSHR while a    ``test_xlate_x5_pair_while_every_mshr_busy``
+miss of its pair is in resolve (row X5)
+A generation wraps with an unissued miss,      ``test_xlate_x3_generation_wrap_with_unissued_miss``
+which fills a way of the old generation (X3)
+A beat while a merged lookup is in resolve,    Not among the tests so far. One port sends
+or in compare, leaves that lookup waiting on   blocks ``2i`` and ``2i+1`` with 1 to 4 cycles
+a freed MSHR                                   between them, and the read latency is swept so
+                                               that the beat lands in every stage of the
+                                               second lookup
+A freed MSHR taken again in its beat's cycle   ``test_xlate_freed_mshr_taken_in_its_beat_cycle``
+while a lookup in compare matches its old
+read, which would then get the new read's
+data
+A fill into a second way of its pair after a   Not among the tests so far. The pair is cached
+lookup of its unmapped half                    with one half unmapped, software appends that
+                                               half and looks it up, and a lookup of the
+                                               other half still hits
+A fill at the edge that picks an ALL           Not among the tests so far. A beat is timed at
+                                               the pick of an ALL, one edge after its
+                                               acceptance, for a pair that software changed
+                                               before the ALL
+=============================================  ==============================================
+
+The pipeline model never needs the rule of the second-way fill, because no
+half is unmapped there, and neither model reaches the case of the fill at an
+ALL's pick at its size, so that rule rests on reasoning. A further slip, an
+invalidation accepted before a table change and picked after it, was in a
+model's software side and not in the unit. It is why a change is covered only
+by invalidations accepted after it, and the reference model must tie a change
+to acceptance in the same way.
 
 Reset
 -----
