@@ -569,6 +569,24 @@ def test_range_writes_during_a_build():
     assert regs.build_model().reserved_entries == ((5, 6), (0, 0))
 
 
+def test_reinit_during_reset_build_ignored():
+    # The build after a reset runs with the parameters, and a REINIT in it is lost
+    regs = RegisterModel(1 << 12, 4, 1, 2, 6, reserved=[(5, 6)])
+    regs.reset_in_build()
+    pool = regs.build_model()
+    regs.write(RSV_BASE, 100, 0xF, pool)
+    regs.write(RSV_COUNT, 7, 0xF, pool)
+    assert not regs.write(CTRL, CTRL_REINIT, 0xF, pool)["taken"]
+    assert regs.build_model().reserved_entries == ((5, 6), (0, 0))
+    assert regs.irq_check(0) is None
+
+    # After its end the written ranges are built
+    regs.init_done()
+    assert regs.irq_check(0) is not None
+    assert regs.write(CTRL, CTRL_REINIT, 0xF, pool)["taken"]
+    assert regs.build_model().reserved_entries == ((100, 7), (0, 0))
+
+
 def test_invariant_check_catches_corruption():
     # Live: order 0 at 0 and order 2 at 4. Free: order 0 at 1, order 1 at 2.
     def corrupted(change):

@@ -272,6 +272,13 @@ class RegisterModel:
         self.irq_must = IRQ_INIT_DONE
         self.irq_may = 0
 
+    def reset_in_build(self) -> None:
+        """State from a reset until the build that follows it ends, for a
+        test that writes registers while that build runs. init_done() ends it."""
+        self.reset()
+        self.building = True
+        self.irq_must = 0
+
     # Address decode
 
     def name(self, address: int) -> str:
@@ -374,15 +381,19 @@ class RegisterModel:
 
     def write(self, address: int, data: int, strobe: int, pool: BuddyModel) -> dict:
         """Apply a write that the block accepts and return its side effects:
-        reinit, pop and the interrupt bits it clears."""
+        reinit, taken, pop and the interrupt bits it clears. The caller
+        brings the model to the access cycle of the write first, with
+        init_done() for a build that ended by then."""
         if self.slverr(address, write=True):
             return {}
         lanes = data & strobe_mask(strobe)
         effects: dict = {}
         if address == CTRL:
             effects["reinit"] = bool(lanes & CTRL_REINIT)
-            # A second REINIT during a build changes nothing
-            if effects["reinit"] and not self.building:
+            # A REINIT whose access cycle finds INIT_BUSY at 1 is ignored, in
+            # the build after a reset as in one started by a REINIT
+            effects["taken"] = effects["reinit"] and not self.building
+            if effects["taken"]:
                 self.building = True
                 self.build_ranges = self.ranges
         elif address == IRQ_STATUS:
