@@ -556,6 +556,7 @@ class Env:
         self.reinit_write: Optional[int] = None
         self.reinit_wait_range: Optional[tuple[int, int]] = None
         self.reinit_idle_wait: Optional[int] = None
+        self.reinit_exact_wait: Optional[tuple[int, str]] = None
         self.init_misses: list[str] = []
 
         # Reset is held from time zero, so no edge sees the random initial state out of reset
@@ -713,7 +714,11 @@ class Env:
         self.init_from = None
         # The bounds of a REINIT use the end of the initialization before it
         if cause != "reset release":
-            low, high, reason = self.reinit_wait_bounds(self.reinit_write)
+            if self.reinit_exact_wait is not None:
+                low = high = self.reinit_exact_wait[0]
+                reason = self.reinit_exact_wait[1]
+            else:
+                low, high, reason = self.reinit_wait_bounds(self.reinit_write)
         self.init_done_cycle = cycle
         self.init_busy_before = start if self.init_last_busy is None else self.init_last_busy
         busy = 0 if self.init_last_busy is None else self.init_last_busy - start + 1
@@ -1069,8 +1074,10 @@ class Env:
             tkv_cover.hit("corner.reset_full_traffic")
         self.reset_in_flight = []
 
-    def note_reinit(self, cycle: int) -> None:
-        """CTRL.REINIT written in the access cycle given."""
+    def note_reinit(self, cycle: int, wait: Optional[tuple[int, str]] = None) -> None:
+        """CTRL.REINIT written in the access cycle given. A test that knows
+        the exact idle wait from the specification, with its reason, passes
+        it, and the ports then do not bound it."""
         self.reinits.append(cycle)
         self.init_from = cycle + 1
         self.init_cause = f"REINIT write of cycle {cycle}"
@@ -1078,6 +1085,7 @@ class Env:
         self.reinit_write = cycle
         self.reinit_wait_range = None
         self.reinit_idle_wait = None
+        self.reinit_exact_wait = wait
 
     def _cover_reinits(self) -> None:
         for cycle in self.reinits:
