@@ -72,7 +72,9 @@ and every REINIT is timed against the interface's exact figure, on both
 sides, from the STATUS reads of the test and a poll of its own. The idle wait
 ``W`` of a REINIT is bounded from the ports alone (``reinit_wait_bounds`` in
 ``dv/tb/tkv_env.py``). It is exact when the engine was idle before the
-write. Under traffic the upper bound adds 16 + (31 + S + 5) + 144 cycles of
+write. The tests that place a REINIT on quiet streams next to the fall of
+INIT_BUSY give the environment the ``W`` of the interface instead, which is 0
+there. Under traffic the upper bound adds 16 + (31 + S + 5) + 144 cycles of
 drain to the last response, where 31 + S + 5 is the refill of 16 blocks that
 sit one per level-1 word, far more than the 1 to 11 cycles above the lower
 bound that the runs of the chain, mid and default builds saw
