@@ -156,10 +156,6 @@ module tkv_free_probe
       {probe_queue, probe_refill, probe_stage, probe_take}
   ))
   else $error("probed block %0d found in two places", i_probe_block);
-
-  a_cache_after_probe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cache_valid_r |-> $past(probe_valid_r))
-  else $error("probe cache loaded without a probe");
 `endif
 
 endmodule

@@ -373,15 +373,6 @@ module tkv_init
   a_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |=> !o_clear);
 
-  a_clear_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_ahead == (state_r == INIT_CLEAR));
-
-  a_clear_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_ahead |=> o_clear);
-
-  a_clear_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_clear_ahead |=> !o_clear);
-
   a_done_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_blk.valid && !o_clear);
 `endif

@@ -531,6 +531,12 @@ module tkv_top
         ahead_map[m].valid |-> (32'(ahead_map[m].page) < NUM_PAGES) &&
                                (32'(ahead_map[m].order) <= m) && !init_clear &&
                                !clear_copy[CLEAR_MAP+m]);
+
+    // Each map registers its clear at its port, so its own copy must line up
+    // with the clears of the issue unit and the order table
+    a_map_clear_aligned :
+    assert property (@(posedge i_clk) disable iff (!rst_top_n)
+        (g_map[m].u_map.clear_r == issue_clear) && (issue_clear == table_clear));
   end
 
   // Port-level bookkeeping of every stream
