@@ -39,8 +39,10 @@ from a review of the RTL written for rows W1 and W2 and of the top's copy
 loops, read against the interface and this document, with runs of the
 merging case on two sweep builds. Row W11 came from reading the initializer
 and the register block against the interface's text on reinitialization.
-Rows W12 to W14 came from a review of the held ranges and the registered map
-clear, which read the interface and the design text but not the RTL.
+Row W10 came from a directed test of a batch behind a queue that a FREE had
+just spilled. Rows W12 to W14 came from a review of the held ranges and the
+registered map clear, which read the interface and the design text but not
+the RTL, and row W15 from a reading of this change's RTL.
 
 Each row gives the failing case, its severity, the fix that the design now
 carries or the reason for none, and the test or run that covers it. Tests
@@ -768,6 +770,18 @@ Findings of the tests
      - ``test_reinit_across_busy_fall`` on the small and mid builds, after
        the reset build and after a REINIT build, and
        ``test_reinit_while_building`` in ``dv/unit/regs``
+   * - W15
+     - Three checks of the initializer's early clear and one of the free
+       map's probe cache restated the assignments they sat beside, so no
+       fault could fail them, and nothing checked that every map's
+       registered clear lines up with the clears of the issue unit and the
+       order table. A clear copy loaded a cycle late in one map would have
+       been caught only through the model's answers.
+     - Medium
+     - The four checks are gone. ``a_map_clear_aligned`` in ``tkv_top``
+       compares the clear register of every map with the issue unit's and
+       the table's clear in every cycle out of reset.
+     - Every top-level test (assertions on)
 
 Sixth review
 ------------

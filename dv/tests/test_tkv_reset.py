@@ -5,6 +5,8 @@ from __future__ import annotations
 from collections import Counter
 from typing import Callable, Optional
 
+import pytest
+
 import tkv_cover
 from tkv_apb import RegisterPort, Transfer
 from tkv_env import (
@@ -269,15 +271,18 @@ async def test_reset_at_long_ages(dut):
             env.fail("the model was not rebuilt by the reset")
         await env.check_free_counts()
 
-    if top_age < LONG_AGE:
-        dut._log.info("no request stayed inside %d cycles on this build, so no reset at a long age was made", LONG_AGE + 2)
-
     # The pool after the last reset serves and takes back every order
     for order in range(build.max_order):
         env.send(Request(Op.ALLOC, order=order), lane(env, order))
     await env.settle()
     await env.free_all()
     await env.finish()
+
+    if top_age < LONG_AGE:
+        pytest.skip(
+            f"not run on {build.name}: the burst's longest request is answered after {target.latency} cycles, "
+            f"so no request stays inside {LONG_AGE + 2} cycles for a reset at a long age"
+        )
 
 
 ADDR_IRQ_STATUS = 0x010
