@@ -93,10 +93,14 @@ a virtual environment and then runs it. The default, small, mid and chain
 builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
-once. `.ci/run` passed in 47 minutes on commit dd277e4, on a clean clone
-with an empty HOME, on an 8-core machine that also ran one layout and other
-tests for most of that time. On commit 6647837, with no other run beside it,
-it took 23 minutes.
+once. `.ci/run` on commit eca68e2, on a clean clone with an empty HOME and
+an 8-core machine that also ran one layout, took 27 minutes and passed every
+target except the cover-point check, which the port holds of review row W10
+had broken (two points out of reach, now listed with their reason). On
+2369d36, which adds the REINIT tests and the clear assertion, the top-level
+tests, coverage and the figures then passed in 9 minutes of simulation
+(`make -k -j8 top-sim`). Lint, elab, the unit tests, the proofs and the
+mutants were not run again on it.
 
 | Target | What it runs |
 | --- | --- |
@@ -139,35 +143,38 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 
 ## Measured results
 
-The simulation figures come from one run of `make test` inside `.ci/run`
-on commit dd277e4, whose RTL and testbench are this commit's, printed by
-`make -C dv targets`. Each is the worst value over every
-test of the build that measures it. Latency is counted from the accepting
-clock edge to the first cycle with the response valid. The bounds are those
-of the requirements.
+The simulation figures come from one run of the top-level tests of
+`make test` (`make -k -j8 top-sim`, then `make -C dv coverage` and
+`make -C dv targets`) on a clean clone of commit 2369d36, whose RTL and
+testbench are this commit's. Each is the worst value over every test of the
+build that measures it. Latency is counted from the accepting clock edge to
+the first cycle with the response valid. The bounds are those of the
+requirements.
 
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
-| Allocation latency (cycles) | 20 | 15 | 15 | 11 | 13 | 15 |
-| Batch latency (cycles) | 20 | 12 | 20 | 19 | 18 | 15 |
-| Batch right behind a batch (cycles) | 20 | 16 | 13 | 13 | 15 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 19 of 28 | 19 of 16 (listed) | 17 of 16 (listed) | 16 of 22 |
+| Allocation latency (cycles) | 20 | 15 | 14 | 11 | 16 | 16 |
+| Batch latency (cycles) | 20 | 13 | 12 | 8 | 13 | 15 |
+| Batch right behind a batch (cycles) | 20 | 12 | 13 | 12 | 13 | 14 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 15 of 28 | 12 of 16 | 15 of 16 | 15 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
-| Delay of an allocation by a free, `test_free_behind_spilled_refill` (cycles) | 4 | not run | 15 (listed) | 14 (listed) | 13 (listed) | not run |
-| Cycles per accepted request, worst test | 2 | 1.438 | 1.624 | 2.247 (listed) | 1.930 | not judged |
+| Delay of an allocation by a free, `test_free_behind_spilled_refill` (cycles) | 4 | not run | 3 | 0 | 0 | not run |
+| Batch latency of `test_free_behind_spilled_refill`, from acceptance and from its first valid cycle (cycles) | 20, and H + 20 | not run | 8, and 27 of 645 | 5, and 23 of 337 | 5, and 24 of 344 | not run |
+| Cycles per accepted request, worst test | 2 | 1.438 | 1.624 | 2.249 (listed) | 1.930 | not judged |
 | Accepted requests per cycle, alternating allocate and free, `test_alternating_alloc_free` | 0.5 | 0.592 | 0.618 | 0.500 | 0.592 | not run |
 | Allocations of other streams accepted while one waits | NUM_STREAMS-1 | 7 | 3 | 0 | 7 | 2 |
 | Hold of the allocation turn at the port, worst test (cycles) | H of `interface.rst` | 36 of 234 | 32 of 229 | 26 of 209 | 34 of 216 | 27 of 216 |
 | Hold of the turn, one free block in each of 32 level-1 words, `test_batch_scattered` (cycles) | H | 43 of 249 | not run | not run | not run | not run |
 | Valid to response of a request that holds the turn from its first valid cycle, worst test (cycles) | H + 20 | 41 of 254 | 33 of 249 | 31 of 229 | 39 of 236 | 30 of 236 |
 
-The worst batch latencies of the mid, small and chain builds and the listed
-free and delay figures all come from `test_free_behind_spilled_refill`
-(review row W10). Without it the small and chain builds' worst free latency
-is 16 of 16. The stocked-order limit of the port hold closed row W10 after
-that run and is not in this table yet. The edge build has RSP_SLOTS 4 and
-the narrow build 1, so throughput is judged on the default slots only. The
-xinit, narrow and nopool builds meet every bound they measure.
+The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
+judged on the default slots only. The xinit, narrow and nopool builds meet
+every bound they measure. Run filtered outside CI on the default build at
+commit c5239fc, before the REINIT gate and this commit's assertion changes,
+`test_free_behind_spilled_refill` answers its batch after 5 cycles with no
+delay from the FREEs (`make -C dv test-default
+COCOTB_TEST_FILTER=test_free_behind_spilled_refill`). The longest latency of
+any request in these runs is 16 cycles.
 
 Synthesis runs the stock OpenROAD flow on ASAP7 and times the netlist at the
 slow corner, 1,876 ps, with a quarter of the period on every port. Before
@@ -227,14 +234,14 @@ not been repeated on this commit's RTL.
 | `tkv_free_pending` | 14-bit blocks | 1,666 | +1,257.3 | +881.5 | +799.6 | +423.8 |
 
 Code coverage (`make coverage`, merged over the top-level runs of the eight
-builds of `make test`, inside `.ci/run` on dd277e4) is at or above the
-bound of 90% in every unit.
+builds of `make test`, on a clean clone of 2369d36) is at or above the bound
+of 90% in every unit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| `tkv_frontend` | 99.3% (290 of 292) | 98.3% (58 of 59) |
-| `tkv_issue` | 99.7% (372 of 373) | 98.3% (113 of 115) |
-| `tkv_init` | 100.0% (112 of 112) | 92.5% (37 of 40) |
+| `tkv_frontend` | 98.6% (142 of 144) | 95.0% (19 of 20) |
+| `tkv_issue` | 99.5% (203 of 204) | 96.7% (58 of 60) |
+| `tkv_init` | 100.0% (122 of 122) | 93.2% (41 of 44) |
 | every other unit | 100.0% | 100.0% |
 
 Every cover point of the test plan is hit except the ones listed in
@@ -263,7 +270,7 @@ free block in the queues (see the known issues).
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
 are killed, 14 by unit tests and 15 by one top-level test each on the small
-or chain build (`make mutants` inside `.ci/run` on dd277e4, 29 killed
+or chain build (`make mutants` inside `.ci/run` on eca68e2, 29 killed
 and 1 waived). The five rows whose lines the rework for placed timing
 rewrote were drawn again with `shuf`, as the table's header records, and
 four of them are killed by an RTL assertion rather than by a check of the
@@ -281,43 +288,29 @@ zero.
 
 | Unit | RTL | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tkv_order_table` (`make pnr-tkv_order_table`, four cores) | this commit's | 31,841 | +69.0 | +49.7 | +686.7 | +20.7 | 0 | 0 |
+| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros, three cores) | this commit's | 14,560 | +94.9 | +65.4 | +808.9 | +23.6 | 0 | 0 |
+| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
+| `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
+| `tkv_issue` (`make pnr-tkv_issue`) | 00dc5f1 | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
 | `tkv_init` (`make pnr-tkv_init`) | 00dc5f1 | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
 | `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 00dc5f1 | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
-| `tkv_issue` (`make pnr-tkv_issue`) | this commit's | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
-| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
-| `tkv_regs` (`make pnr-tkv_regs`) | this commit's | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
-| `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
-| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros), first attempt | 00dc5f1 | 15,958 | -41.2 (TNS -57.4) | +57.3 | +731.9 | +8.7 | 0 | 0 |
-The rows marked 00dc5f1 were laid out on RTL before the free map registered
-its clear and before the initializer's changes, and have not been repeated.
-On that RTL the order-0 free map misses setup at WC on its path from
-`i_clear` (a port, with a quarter of the period of input delay) through the
-pending buffer's fill level into its busy-soon flag. The second attempt
-added `SETUP_SLACK_MARGIN=100` to the repairs before routing (three cores in
-the router). It was stopped in the detailed
-router after 48 minutes there, to leave the machine to the CI run, with
-2,510 violations after the router's first pass. After global routing it
-missed by 60.1 ps (TNS -93.2 ps), against 72.9 ps at the same stage of the
-first attempt, so the first attempt's -41.2 ps is the best routed figure.
-The map now registers `i_clear` at its port, and its pending buffer selects
-its fill flags after comparing both candidate operations, so before
-placement the port reaches one flop through one cell (+1,365.4 ps) and the
-worst path into the busy-soon flag has +470.5 ps, against -72.4 ps from
-`i_clear` on 00dc5f1. These two come from OpenSTA's `report_checks` from
-`i_clear` and into the flag on the netlist of `make synth-unit-tkv_free_map`
-and its SDC, and the target's own report gives the unit row above. The
-margin was dropped from the Makefile, because the unit's worst slack before
-placement is now +362.0 ps where the old path lost 75 ps to the routed
-wires. This has not been confirmed by a layout.
-The front end has no finished
-layout. Its second attempt (three cores) was stopped in the detailed router to
-free memory after about an hour there, with 9,334 violations left in the
-router's second pass, and its global route had met timing (+1.4 ps setup and
-+36.5 ps hold at WC). The order table has no finished layout either. Its
-second attempt (three cores) was stopped in the detailed router after 75
-minutes there, to leave memory for the CI run, with 6,247 violations left
-after the router's first pass, and its global route had met timing (+11.9 ps
-setup and +10.4 ps hold at WC, 31,027 instances).
+| `tkv_regs` (`make pnr-tkv_regs`) | 00dc5f1 | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
+
+The order table and the front end get a core of 25% utilization and a
+placement density 0.10 above the flow's lower bound (`PNR_ARGS_<unit>` in the
+Makefile), because at 40% the detailed router still had over 6,000
+violations after its first pass. The order table then routed clean in 1 hour
+54 minutes on four cores. The order-0 free map, which now registers `i_clear`
+at its port, routed clean without the setup margin that its earlier
+attempts carried, in 55 minutes on three cores. The rows marked 00dc5f1 were
+laid out before this commit's RTL changes to their units: the issue unit was
+split into two modules (Yosys `equiv_induct` proves the old and new
+`tkv_issue` equal at 2^12, 2^14 and 2^20 pages, but the split unit has not
+been laid out), the initializer holds the reserved ranges per build and
+gives the clear a cycle ahead, the free maps register their clear, and the
+register block ignores a REINIT during a build. The front end, split into
+`tkv_frontend` and `tkv_port_hold`, has no finished layout on any RTL.
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -392,12 +385,17 @@ message while `rtl/tkv_xlate_top.sv` does not exist.
 
 ## Release
 
-This is version 0.9, and ID reads 0x544B0009. Release 1.0 is not claimed.
-The three companion blocks of the requirements are not built, the front end,
-the order table and the order-0 free map have no clean layout, the placed
-design misses 533 MHz, and a FREE queued behind an allocation can still wait
-for a free map's drain (review row Y3). No data corruption or hang is known. What
-was run for each figure is named beside it above.
+This is version 0.9, and ID reads 0x544B0009. Release 1.0 of the allocator
+is not claimed. The spilled-queue batch (review row W10) now meets every
+bound, the repeat rule is one rule in the interface and the RTL, and every
+module is under 600 lines of logic. What is still missing: the front end and
+four units laid out on older RTL have no clean layout on this RTL, the
+placed design missed 533 MHz on older RTL and has not been placed again, the
+synthesis, gate-level and sweep figures are from older RTL, and a FREE queued
+behind an allocation can still wait for a free map's drain (review row Y3).
+No data corruption or hang is known. What was run for each figure is named
+beside it above. The companion blocks are later work, each a block of its
+own, and do not hold the allocator's release back.
 
 ## Known issues
 
@@ -410,18 +408,16 @@ Each item gives what is missing or missed and why.
   started.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
   the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
-  two attempts. The paths end at a free map's busy-soon flag and the front
-  end's idle register. The busy-soon path is cut in this commit's RTL, which
-  has not been placed. The full size has not been placed on the reworked RTL
-  (`make synth-placed-default` not run). The idle register no longer reads
-  the accepted payload, and that change has not been placed again.
-- Place and route is not complete after two attempts at each open unit. The
-  front end and the order table were stopped in the detailed router both
-  times, and their global routes met timing (+1.4 and +11.9 ps setup at WC).
-  The order-0 free map missed setup at WC, at best by 41.2 ps, on its
-  path from `i_clear` into the busy-soon flag. This commit's RTL cuts that
-  path, and the unit has not been laid out again. The figures are in the
-  layout table above.
+  two attempts. The paths ended at the order-0 free map's busy-soon flag and
+  the front end's idle register. Both are cut in this commit's RTL, which has
+  not been synthesized or placed as a whole (`make synth-pnr`,
+  `make synth-placed-pnr` and `make synth-default` not run on it).
+- `make pnr` has not passed on this commit's RTL. The order table and the
+  order-0 free map are clean on it, as are the coalescing and split engines.
+  The front end has never finished a layout (both earlier attempts were
+  stopped in the detailed router to free memory, with global routes that met
+  timing), and the issue unit, the initializer, the order-9 free map and the
+  register block were laid out on older RTL and must run again.
 - A FREE queued behind an allocation can still wait for a free map's drain
   when FREEs accepted before the allocation evict into that map after the two
   cycles that its busy-soon flag covers at the allocation's grant (review row
@@ -451,7 +447,16 @@ Each item gives what is missing or missed and why.
   `dv/tb/tkv_cover.py` with their reasons: the area, documentation, naming
   and assertion findings R8, T12, W7, W8 and W9, the races T1, T4, T5 and T6
   and the findings U5 and U6 that only unit tests and assertions can place,
-  resets 18 cycles or more after an acceptance, and the walker bubble.
+  resets 14 cycles or more after an acceptance, the walker bubble, and row
+  U1. Since the port holds of row W10 the batch of U1's sequence waits at the
+  port, and no request lives long enough for a reset at age 14, so
+  `test_reset_at_long_ages` reports itself as skipped on every build. No test
+  has been found that makes either situation on this RTL.
+- A read of this commit's RTL found check-only logic in synthesizable code
+  (`fired_valid_r` and two inputs of `tkv_port_hold` are read by assertions
+  only, so synthesis removes them), limits and types declared twice in
+  `tkv_issue` and `tkv_issue_count`, and a few unnamed widths. None changes
+  behaviour, and none is fixed yet.
 - The cover points of review rows U1 to W10 see the ports and the model
   only. They take a free queue to be the model's 16 lowest free blocks, and a
   hold at the port looks the same whatever the request waits for, so W4 is
@@ -476,8 +481,6 @@ Each item gives what is missing or missed and why.
   measured by `test_full_pool_free_then_alloc` and the refill tests only.
 - `make coverage` measures lines and branches only, and Verilator counts no
   point in a continuous assignment without `?:`.
-- The chain and small builds' free latency is at its bound (16 of 16), behind
-  a batch that waits for a refill.
 - A run of scattered 16-word batches keeps the order table busy for over 120
   cycles, and an in-flight walker take is dropped by any insert below its
   word. Both cost cycles only.
