@@ -123,6 +123,9 @@ KNOWN_UNHIT = {
     "review.T5": "the staging append cannot be placed from the ports, the free map unit tests make it",
     "review.T6": "the pending bitmap write cannot be placed from the ports, the free map unit test makes it",
     "review.T12": "a documentation fault with no simulation situation",
+    "review.U1": "since the stocked-order limit and the busy-soon hold (review rows W10 and Y1 to Y4) the batch of this "
+    "sequence is held at the port until the map is calm, so no FREE is accepted while it is inside. "
+    "test_free_behind_waiting_batch still runs the sequence and checks every answer and bound",
     "review.U5": "the marks that reach the order table after its busy fell are not seen at the ports, the order table unit test "
     "order_table_batches_after_busy_low makes the case and a_no_overflow checks it in every simulation",
     "review.U6": "the room that the issue unit shows for a waiting plan is not seen at the ports, stocked_is_exact checks it in "
@@ -134,11 +137,6 @@ KNOWN_UNHIT = {
     "the front end holds every such free once the wait is known, and no test has left five unread ones past the port then. "
     "The issue unit testbench in dv/unit/issue starts it and checks it",
 }
-KNOWN_UNHIT["review.U1"] = (
-    "since the stocked-order limit and the busy-soon hold (review rows W10 and Y1 to Y4) the batch of this sequence is held "
-    "at the port until the map is calm, so no FREE is accepted while it is inside. test_free_behind_waiting_batch still runs "
-    "the sequence and checks every answer and bound"
-)
 # A reset at age A needs a request that is answered A+2 or more cycles after
 # its acceptance. Since the port holds of review row W10 the longest latency
 # of make test is 16 cycles, and the burst of test_reset_at_long_ages is
