@@ -52,6 +52,212 @@ Directory and          Directory RAM, enable and generation flops, APB4      Dir
 register block         slave, commands, counters, error log, interrupt       registers, error log
 =====================  ====================================================  ==========================
 
+Unit ports
+----------
+
+The units meet through the structures of ``tkv_xlate_pkg``, all sized for
+the largest build. Every unit takes the reset that the top registers once,
+and the parameters it needs from the top's list under the same names. A
+signal marked *reg* comes from a flop of its unit, one marked *comb* is
+decided in the cycle it is used. A slot is ``port * RSP_DEPTH + entry``, the
+number of a response entry over the whole unit.
+
+The invalidation control drives the item bus. ``xl_inv_item_t`` is valid in
+exactly one cycle, the one that ends at the item's pick edge, and every unit
+applies the item's state change at that edge. RSVD reaches the bus as ALL. In
+the same cycle the directory tells whether a SEQ or WRITE wraps the
+generation (``o_wrap``), and every unit that clears on ALL also clears on
+``i_item.item`` SEQ or WRITE with ``i_wrap`` high.
+
+``tkv_xlate_front`` (port FIFOs, round robin, pick register):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_lk_*``          in   the top's lookup channel                     Lookup valid, tag, seq, block
+``o_lk_ready``      out  NUM_PORTS                          reg       Ready, before the top's reset gate
+``i_enable``        in   1                                  reg       CTRL.ENABLE
+``i_item``          in   ``xl_inv_item_t``                  reg       Item to pick, ahead of every lookup
+``i_epoch``         in   1                                  reg       Current epoch bit
+``i_entry_free``    in   NUM_PORTS x RSP_DEPTH, slot order  reg       Free response entries
+``o_take``          out  ``xl_take_t``                      comb      Lookup picked at this edge, with its
+                                                                      port's lowest free entry
+``o_pick``          out  ``xl_pick_t``                      reg       Pick register, the read stage's item
+``o_empty``         out  1                                  reg       Every FIFO empty
+==================  ===  =================================  ========  ==========================================
+
+The pick register holds an invalidation or command with its kind, sequence,
+block and set (a PAIR needs the set of its pair), and a lookup with its port,
+entry, sequence, block and set. ``o_pick.valid`` is low in a cycle with
+nothing in the read stage.
+
+``tkv_xlate_dir`` (directory RAM, enable and generation flops):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_pick``          in   ``xl_pick_t``                      reg       Read stage. A lookup, PAIR or READ reads
+                                                                      ``seq``, a WRITE writes it
+``i_item``          in   ``xl_inv_item_t``                  reg       SEQ and WRITE step the generation, WRITE
+                                                                      sets the enable, at the pick edge
+``i_write``         in   ``xl_dir_write_t``                 reg       Word and enable of the WRITE in progress
+``o_wrap``          out  1                                  comb      ``i_item`` is a SEQ or WRITE of a sequence
+                                                                      whose generation is 2^GEN_W - 1
+``o_read``          out  ``xl_dir_read_t``                  reg       Compare stage. RAM word, and the enable
+                                                                      and generation registered in read
+``o_read_done``     out  1                                  reg       The compare stage holds a READ, so the
+                                                                      register block loads ``o_read`` at the
+                                                                      end of this cycle
+``i_fill_seq``      in   ``xl_seq_t``                       comb      Sequence of this cycle's beat
+``o_fill_gen``      out  ``xl_gen_t``                       comb      Its current generation
+==================  ===  =================================  ========  ==========================================
+
+``tkv_xlate_lookup`` (read, compare and resolve stages, TLB ways, valid and
+pseudo-LRU flops, fill port):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_pick``          in   ``xl_pick_t``                      reg       Read stage
+``i_dir``           in   ``xl_dir_read_t``                  reg       Directory read of the compare stage
+``i_item``          in   ``xl_inv_item_t``                  reg       ALL clears every valid bit at the pick
+                                                                      edge
+``i_wrap``          in   1                                  comb      The item's SEQ or WRITE wraps
+``i_mshr_busy``     in   NUM_MSHR                           reg       MSHR holds a read, until its beat's
+                                                                      broadcast cycle ends
+``i_mshr_stale``    in   NUM_MSHR                           reg       MSHR is stale
+``i_mshr_key``      in   NUM_MSHR x ``xl_mshr_key_t``       reg       Keys of the MSHRs
+``i_mshr_free``     in   NUM_MSHR                           comb      MSHR can be allocated in this cycle,
+                                                                      counting the one this cycle's beat frees
+``i_unissued``      in   1                                  reg       The unissued queue holds a miss, so
+                                                                      resolve must not allocate
+``i_taker``         in   ``xl_taker_t``                     comb      Unissued miss taking an MSHR now
+``i_bcast``         in   ``xl_bcast_t``                     comb      Beat ending a read in this cycle
+``i_fill``          in   ``xl_fill_t``                      comb      Fill to write at the end of this cycle
+``o_resolve``       out  ``xl_resolve_t``                   comb      Lookup leaving resolve at this edge
+``o_hit``           out  1                                  comb      Counter events of that lookup: answered
+``o_miss``          out  1                                  comb      from the TLB, from a table read (WAIT,
+``o_merge``         out  1                                  comb      UNISSUED or the beat), and merged
+==================  ===  =================================  ========  ==========================================
+
+Resolve allocates the lowest MSHR of ``i_mshr_free`` (``o_resolve.alloc``
+with ``mshr``, ``key``, ``addr`` and the way hint) only when ``i_unissued``
+is low and ``i_taker.valid`` is low, and it attaches to ``i_taker.mshr`` when
+its key equals the taker's. A lookup answered from the beat leaves as DONE
+with its status and page. Invalidations and commands never leave resolve on
+``o_resolve``.
+
+``tkv_xlate_miss`` (MSHRs, unissued queue, AR queue and register, R register,
+decode, broadcast and fill decision):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_resolve``       in   ``xl_resolve_t``                   comb      An ``alloc`` writes its MSHR, an UNISSUED
+                                                                      joins the queue at its slot
+``i_item``          in   ``xl_inv_item_t``                  reg       ALL marks every MSHR stale, PAIR those of
+                                                                      its pair, at the pick edge
+``i_wrap``          in   1                                  comb      The item's SEQ or WRITE wraps
+``i_ctrl``          in   ``xl_ctrl_reg_t``                  reg       ARCACHE and ARPROT
+``o_axi_ar*``       out  the top's AR channel               reg       ARVALID before the top's reset gate
+``i_axi_r*``        in   the top's R channel                          Registered at the pins
+``o_mshr_busy``     out  NUM_MSHR                           reg       As ``tkv_xlate_lookup`` takes them
+``o_mshr_stale``    out  NUM_MSHR                           reg
+``o_mshr_key``      out  NUM_MSHR x ``xl_mshr_key_t``       reg
+``o_mshr_free``     out  NUM_MSHR                           comb
+``o_unissued``      out  1                                  reg
+``o_taker``         out  ``xl_taker_t``                     comb
+``o_attach``        out  NUM_PORTS x RSP_DEPTH, slot order  comb      Entries that wait on ``o_taker.mshr`` from
+                                                                      the end of this cycle, the taker's own
+                                                                      entry included
+``o_bcast``         out  ``xl_bcast_t``                     comb      Beat of this cycle, a read's last
+``o_fill``          out  ``xl_fill_t``                      comb      Fill decided with the item of this cycle
+``o_fill_seq``      out  ``xl_seq_t``                       comb      Sequence of the beat's MSHR
+``i_fill_gen``      in   ``xl_gen_t``                       comb      Its current generation
+``o_err``           out  1 and ``xl_err_rec_t``             comb      Record of this cycle's beat (``o_err_valid``,
+                                                                      ``o_err_rec``)
+``o_take_merges``   out  SLOT_W + 1                         comb      Entries attached by the take, less the
+                                                                      taker
+``o_outstanding``   out  ``TKV_XL_OUTSTANDING_W``           reg       Reads between AR and R handshakes
+``o_busy``          out  1                                  reg       An MSHR is busy or a miss is unissued
+==================  ===  =================================  ========  ==========================================
+
+``tkv_xlate_rsp`` (response entries, age order, output registers):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_take``          in   ``xl_take_t``                      comb      The entry becomes PIPE with tag, half and
+                                                                      epoch, and is younger than every entry in
+                                                                      use of its port
+``i_resolve``       in   ``xl_resolve_t``                   comb      The entry becomes DONE, WAIT on ``mshr``
+                                                                      or UNISSUED
+``i_bcast``         in   ``xl_bcast_t``                     comb      Every entry waiting on ``mshr`` becomes
+                                                                      DONE with its half or BUS_ERROR
+``i_attach``        in   NUM_PORTS x RSP_DEPTH              comb      These entries wait on ``i_attach_mshr``
+``i_attach_mshr``   in   ``xl_mshr_t``                      comb
+``o_lr_*``          out  the top's response channel         reg       Valid before the top's reset gate
+``i_lr_ready``      in   NUM_PORTS
+``o_entry_free``    out  NUM_PORTS x RSP_DEPTH, slot order  reg       Entries a pick can take
+``o_hs``            out  NUM_PORTS                          comb      Response handshake at this edge
+``o_hs_epoch``      out  NUM_PORTS                          comb      Epoch bit of that response's lookup
+``o_pending``       out  1                                  reg       An entry is PIPE, WAIT or UNISSUED
+==================  ===  =================================  ========  ==========================================
+
+``tkv_xlate_inval`` (one invalidation or command at a time, epoch, done):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_inv_*``         in   the top's invalidation channel               Valid, kind, seq, block
+``o_inv_ready``     out  1                                  reg       Before the top's reset gate
+``o_inv_done``      out  1                                  reg       Before the top's reset gate
+``i_cmd_setup``     in   1                                  comb      Setup cycle of an APB write to CMD, so
+                                                                      ready is low in its access cycle
+``i_cmd_valid``     in   1                                  comb      Access cycle of a CMD write that starts a
+                                                                      command (accepted at its end)
+``i_cmd_op``        in   ``xl_cmd_op_e``                    comb      WRITE, READ or INVALIDATE
+``i_cmd_kind``      in   ``xl_inv_kind_e``                  comb      Kind of an INVALIDATE, never RSVD
+``i_cmd_seq``       in   ``xl_seq_t``                       reg       DIR_INDEX
+``i_cmd_block``     in   ``xl_block_t``                     reg       INV_BLOCK
+``i_cmd_write``     in   ``xl_dir_write_t``                 reg       The data registers
+``i_take``          in   ``xl_take_t``                      comb      Lookups picked, counted in their epoch
+``i_hs``            in   NUM_PORTS                          comb      Response handshakes, from
+``i_hs_epoch``      in   NUM_PORTS                          comb      ``tkv_xlate_rsp``
+``o_item``          out  ``xl_inv_item_t``                  reg       Item for the pick
+``o_write``         out  ``xl_dir_write_t``                 reg       Held from the WRITE's acceptance
+``o_epoch``         out  1                                  reg       Epoch bit of lookups picked now
+``o_busy``          out  1                                  reg       STATUS.BUSY
+``o_cmd_done``      out  1                                  comb      BUSY falls after a command at the end of
+                                                                      this cycle, the CMD_DONE event
+==================  ===  =================================  ========  ==========================================
+
+``tkv_xlate_regs`` (APB4 slave, registers, counters, error log, interrupt):
+
+==================  ===  =================================  ========  ==========================================
+Port                Dir  Type                               Timing    Meaning
+==================  ===  =================================  ========  ==========================================
+``i_p*``, ``o_p*``  --   the top's APB4 port                          ``o_pready`` and ``o_pslverr`` reset low
+``o_irq``           out  1                                  reg
+``o_ctrl``          out  ``xl_ctrl_reg_t``                  reg       CTRL
+``o_cmd_*``         out  as ``tkv_xlate_inval`` takes them            Command and its data registers
+``i_busy``          in   1                                  reg       STATUS.BUSY, and the refusal of writes
+``i_cmd_done``      in   1                                  reg       CMD_DONE event
+``i_read_done``     in   1                                  reg       Load the data registers and DIR_GEN from
+``i_read``          in   ``xl_dir_read_t``                  reg       ``i_read`` at the end of this cycle
+``i_events``        in   ``xl_events_t``                    comb      Counter events of this cycle
+``i_err_valid``     in   1                                  comb      Error record of this cycle's beat, into
+``i_err_rec``       in   ``xl_err_rec_t``                   comb      the log and the interrupt at its end
+``i_outstanding``   in   ``TKV_XL_OUTSTANDING_W``           reg       STATUS.OUTSTANDING
+``i_idle``          in   1                                  reg       The units are idle: every FIFO empty, no
+                                                                      entry pending, no MSHR busy, no item held
+                                                                      or in progress
+==================  ===  =================================  ========  ==========================================
+
+``tkv_xlate_top`` registers ``i_rst_n``, connects the units by name and gates
+``o_lk_ready``, ``o_lr_valid``, ``o_inv_ready``, ``o_inv_done`` and
+``o_axi_arvalid`` with the registered reset. ``o_axi_rready`` is a constant 1.
+
 Port front end
 --------------
 

@@ -212,6 +212,115 @@ package tkv_xlate_pkg;
     xl_block_t    block;
   } xl_err_rec_t;
 
+  // Indices inside the unit
+  localparam int unsigned TKV_XL_RSP_IDX_W = $clog2(TKV_XL_RSP_DEPTH_MAX);
+  localparam int unsigned TKV_XL_SLOT_W = $clog2(TKV_XL_NUM_PORTS_MAX * TKV_XL_RSP_DEPTH_MAX);
+  localparam int unsigned TKV_XL_WAY_W = $clog2(TKV_XL_TLB_WAYS_MAX);
+
+  typedef logic [TKV_XL_RSP_IDX_W-1:0] xl_rsp_idx_t;
+  typedef logic [TKV_XL_SLOT_W-1:0] xl_slot_t;
+  typedef logic [TKV_XL_WAY_W-1:0] xl_way_t;
+
+  // Invalidation or command held for the pick, valid in the cycle before the
+  // pick edge and only then
+  typedef struct packed {
+    logic      valid;
+    xl_item_e  item;
+    xl_seq_t   seq;
+    xl_block_t block;
+  } xl_inv_item_t;
+
+  // Directory word and enable of a WRITE, held until the WRITE is done
+  typedef struct packed {
+    xl_dir_entry_t entry;
+    logic          enable;
+  } xl_dir_write_t;
+
+  // Lookup leaving its FIFO at the pick edge, to its response entry
+  typedef struct packed {
+    logic        valid;
+    xl_port_t    port;
+    xl_rsp_idx_t entry;
+    xl_tag_t     tag;
+    logic        half;
+    logic        epoch;
+  } xl_take_t;
+
+  // Pick register, the read stage's item
+  typedef struct packed {
+    logic        valid;
+    xl_item_e    item;
+    xl_port_t    port;
+    xl_rsp_idx_t entry;
+    xl_seq_t     seq;
+    xl_block_t   block;
+    xl_set_t     set;
+  } xl_pick_t;
+
+  // Directory read of the compare stage
+  typedef struct packed {
+    xl_dir_entry_t entry;
+    logic          enable;
+    xl_gen_t       gen;
+  } xl_dir_read_t;
+
+  // What resolve does with a lookup
+  typedef enum logic [1:0] {
+    XL_RES_DONE     = 2'd0,
+    XL_RES_WAIT     = 2'd1,
+    XL_RES_UNISSUED = 2'd2
+  } xl_res_e;
+
+  // A lookup leaving resolve at this edge
+  typedef struct packed {
+    logic          valid;
+    xl_port_t      port;
+    xl_rsp_idx_t   entry;
+    xl_res_e       kind;
+    xl_status_e    status;
+    xl_page_t      page;
+    xl_mshr_t      mshr;
+    logic          alloc;
+    xl_mshr_key_t  key;
+    xl_pair_addr_t addr;
+    logic          hint_valid;
+    xl_way_t       hint;
+  } xl_resolve_t;
+
+  // Unissued miss that takes a free MSHR in this cycle
+  typedef struct packed {
+    logic         valid;
+    xl_mshr_key_t key;
+    xl_mshr_t     mshr;
+  } xl_taker_t;
+
+  // R beat decoded in this cycle that ends an outstanding read
+  typedef struct packed {
+    logic     valid;
+    xl_mshr_t mshr;
+    logic     error;
+    xl_pair_t data;
+  } xl_bcast_t;
+
+  // Pair written into the TLB at the end of this cycle
+  typedef struct packed {
+    logic         valid;
+    xl_mshr_key_t key;
+    logic         hint_valid;
+    xl_way_t      hint;
+    xl_pair_t     data;
+  } xl_fill_t;
+
+  // Counter events of one cycle
+  typedef struct packed {
+    logic                     lookup;
+    logic                     hit;
+    logic                     miss;
+    logic                     merge;
+    logic [TKV_XL_SLOT_W:0]   take_merges;
+    logic                     bus_error;
+  } xl_events_t;
+
   // Set index of a pair. The sequence is bit-reversed and folded into
   // set_w bits before the XOR, so that few sequences still spread over every
   // set. Both widths must be constants at the call.
