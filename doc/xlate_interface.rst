@@ -559,33 +559,26 @@ Writing the models fixed these rules, which the text above now states:
 Each counterexample that the models found, with a fix removed or in an
 earlier version of a model, is replayed on the unit by a directed test:
 
-=============================================  ==============================================
+=============================================  ====================================================
 Counterexample                                 Directed test
-=============================================  ==============================================
+=============================================  ====================================================
 Two misses of one pair on consecutive picks    ``test_xlate_x2_two_misses_to_one_pair``
 (row X2)
 An unissued miss takes a freed MSHR while a    ``test_xlate_x5_pair_while_every_mshr_busy``
 miss of its pair is in resolve (row X5)
 A generation wraps with an unissued miss,      ``test_xlate_x3_generation_wrap_with_unissued_miss``
 which fills a way of the old generation (X3)
-A beat while a merged lookup is in resolve,    Not among the tests so far. One port sends
-or in compare, leaves that lookup waiting on   blocks ``2i`` and ``2i+1`` with 1 to 4 cycles
-a freed MSHR                                   between them, and the read latency is swept so
-                                               that the beat lands in every stage of the
-                                               second lookup
+A beat while a merged lookup is in resolve,    ``test_xlate_beat_at_each_stage_of_a_merged_lookup``
+or in compare, leaves that lookup waiting on
+a freed MSHR
 A freed MSHR taken again in its beat's cycle   ``test_xlate_freed_mshr_taken_in_its_beat_cycle``
 while a lookup in compare matches its old
 read, which would then get the new read's
 data
-A fill into a second way of its pair after a   Not among the tests so far. The pair is cached
-lookup of its unmapped half                    with one half unmapped, software appends that
-                                               half and looks it up, and a lookup of the
-                                               other half still hits
-A fill at the edge that picks an ALL           Not among the tests so far. A beat is timed at
-                                               the pick of an ALL, one edge after its
-                                               acceptance, for a pair that software changed
-                                               before the ALL
-=============================================  ==============================================
+A fill into a second way of its pair after a   ``test_xlate_fill_keeps_the_way_of_its_pair``
+lookup of its unmapped half
+A fill at the edge that picks an ALL           ``test_xlate_fill_at_the_pick_of_an_all``
+=============================================  ====================================================
 
 The pipeline model never needs the rule of the second-way fill, because no
 half is unmapped there, and neither model reaches the case of the fill at an

@@ -6,8 +6,8 @@ import random
 from typing import Optional
 
 from test_xlate_basic import distinct_set_pairs, spaced_gap, warm
-from tkv_xlate_env import INV_DONE_BOUND, MERGED_AFTER_BEAT, XlateEnv, xlate_test
-from tkv_xlate_model import REG_CNT_HIT, REG_CNT_MERGE, REG_CTRL, REG_DIR_GEN, COUNTERS, CmdOp, InvKind, Status
+from tkv_xlate_env import AR_AFTER_ACCEPT, INV_DONE_BOUND, MERGED_AFTER_BEAT, MISS_OVER_READ, XlateEnv, xlate_test
+from tkv_xlate_model import REG_CNT_HIT, REG_CNT_MERGE, REG_CTRL, REG_DIR_GEN, COUNTERS, CmdOp, InvKind, Status, mask
 
 
 def reads_of(env: XlateEnv, address: int, since: Optional[int] = 0) -> int:
@@ -353,4 +353,252 @@ async def test_xlate_freed_mshr_taken_in_its_beat_cycle(dut):
         if lead <= 0 and (merges, hits) != (0, 1):
             env.fail(f"offset {offset}: beat {-lead} edges before C's acceptance, CNT_MERGE {merges} and CNT_HIT {hits}, C is a hit")
         await env.command(CmdOp.INVALIDATE, InvKind.ALL)
+    await env.finish()
+
+
+# Stage of the second lookup at the beat, by beat edge minus pick edge
+STAGE_NAMES = {-1: "before the pick", 0: "at the pick", 1: "compare", 2: "resolve"}
+PICK_TO_COMPLETE = 3
+COMPLETE_TO_VALID = 2
+
+
+def stage_name(lead: int) -> str:
+    if lead <= -1:
+        return STAGE_NAMES[-1]
+    return STAGE_NAMES.get(lead, "waiting")
+
+
+@xlate_test()
+async def test_xlate_beat_at_each_stage_of_a_merged_lookup(dut):
+    """Port 0 sends blocks 2i and 2i+1 from 1 to 6 cycles apart, and the
+    read latency is swept from 1 to 7 so that the beat of 2i falls before
+    the pick of 2i+1, at it, in its compare, in its resolve and after it
+    attached. 2i+1 is always answered from that one read, never left
+    waiting, at the edges that the interface gives."""
+    env = await XlateEnv.create(dut, seed=19, budget=40000)
+    s = 5
+    spacings = range(1, 7)
+    latencies = range(1, 8)
+    pairs = len(spacings) * len(latencies)
+    for block in range(2 * pairs):
+        env.map(s, block, 0x5000 + block)
+    await env.start({s: 2 * pairs})
+    env.axi.hold_arready(1)
+
+    stages: dict[str, int] = {}
+    evens = []
+    before = await env.check_counters()
+    pair = 0
+    for spacing in spacings:
+        for latency in latencies:
+            env.axi.config.latency = (latency, latency)
+            even = env.lookup(0, s, 2 * pair)
+            odd = env.lookup(0, s, 2 * pair + 1, spacing - 1)
+            await env.until(lambda: odd.taken_cycle is not None and even.taken_cycle is not None, 200, f"pair {pair} answered")
+            label = f"pair {pair}, {spacing} cycles apart, read latency {latency}"
+            if odd.accept_cycle - even.accept_cycle != spacing:
+                env.fail(f"{label}: the lookups were accepted at {even.accept_cycle} and {odd.accept_cycle}, port 0 was not ready")
+            if (even.status, even.page, odd.status, odd.page) != (Status.OK, 0x5000 + 2 * pair, Status.OK, 0x5001 + 2 * pair):
+                env.fail(f"{label}: the halves gave {even.status} 0x{even.page:x} and {odd.status} 0x{odd.page:x}")
+            address = env.address_of(s, 2 * pair)
+            if reads_of(env, address, even.accept_cycle) != 1:
+                env.fail(f"{label}: the pair was read {reads_of(env, address, even.accept_cycle)} times")
+            read = even.lookup.from_read
+            if read is None or odd.lookup.from_read is not read:
+                env.fail(f"{label}: the two halves were not answered from the one read")
+            if read.ar_edge != even.accept_cycle + AR_AFTER_ACCEPT:
+                env.fail(f"{label}: AR handshake at {read.ar_edge} for a miss accepted at {even.accept_cycle}")
+
+            # Edges from the interface's completion and show rules
+            lead = read.r_edge - (odd.accept_cycle + 1)
+            stage = stage_name(lead)
+            stages[stage] = stages.get(stage, 0) + 1
+            even_valid = even.accept_cycle + (read.r_edge - read.ar_edge) + MISS_OVER_READ
+            if even.shown_cycle != even_valid:
+                env.fail(f"{label}: block {2 * pair} valid at {even.shown_cycle}, the miss figure gives {even_valid}")
+            odd_complete = odd.accept_cycle + 1 + PICK_TO_COMPLETE if lead <= 2 else read.r_edge + 1
+            odd_valid = max(odd_complete + COMPLETE_TO_VALID, even_valid + 1)
+            if odd.shown_cycle != odd_valid:
+                env.fail(f"{label}: beat {lead} edges after the pick of block {2 * pair + 1} ({stage}), valid at {odd.shown_cycle}, not {odd_valid}")
+
+            after = await env.check_counters()
+            delta = {name: after[name] - before[name] for name in after}
+            expected = {"lookup": 2, "hit": 0, "miss": 2, "merge": 1, "bus_error": 0}
+            if lead <= 0:
+                expected.update(hit=1, miss=1, merge=0)
+            if delta != expected:
+                env.fail(f"{label}: beat {lead} edges after the pick ({stage}), counters moved by {delta}, not {expected}")
+            before = after
+            evens.append(even)
+            pair += 1
+
+    dut._log.info("beats by stage of the second lookup: %s", stages)
+    missing = [name for name in ("compare", "resolve", "waiting") if name not in stages]
+    if STAGE_NAMES[0] not in stages and STAGE_NAMES[-1] not in stages:
+        missing.append("at or before the pick")
+    if missing:
+        env.fail(f"the sweep put no beat in these stages of the second lookup: {', '.join(missing)}")
+    env.measure_misses(evens)
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_fill_keeps_the_way_of_its_pair(dut):
+    """A pair cached with one half unmapped. A lookup of that half reads the
+    pair again, before and after software appends it, and each fill goes
+    back into the pair's own way. The other half goes on hitting, no
+    neighbour in the set is evicted, and after a remap and a PAIR
+    invalidation no old page is left in a second way. Run in a set with
+    free ways and in a full one, with either half unmapped."""
+    env = await XlateEnv.create(dut, seed=20, budget=60000)
+    params = env.params
+    s = 6
+    latency = 10
+    env.axi.config.latency = (latency, latency)
+    env.axi.hold_arready(1)
+    variants = [(fillers, missing) for fillers in (0, params.tlb_ways - 1) for missing in (1, 0)]
+    pairs = distinct_set_pairs(env, s, len(variants))
+    highest = max(pairs) + (params.tlb_ways - 1) * params.tlb_sets
+    await env.start({s: 2 * highest + 2})
+
+    for index, ((fillers, missing), pair) in enumerate(zip(variants, pairs)):
+        label = f"pair {pair} with {fillers} neighbours, block {2 * pair + missing} unmapped"
+        page = 0x10000 + 0x100 * index
+        kept = 2 * pair + (missing ^ 1)
+        appended = 2 * pair + missing
+        address = env.address_of(s, kept)
+        env.map(s, kept, page)
+        env.unmap(s, appended)
+        neighbours = [pair + k * params.tlb_sets for k in range(1, fillers + 1)]
+        for k, other in enumerate(neighbours):
+            env.map(s, 2 * other, page + 0x10 + 2 * k)
+            env.map(s, 2 * other + 1, page + 0x11 + 2 * k)
+
+        # Neighbours first, so the pair's way is the one used last
+        for other in neighbours:
+            env.lookup(0, s, 2 * other)
+        await env.settle()
+        env.lookup(0, s, kept)
+        await env.settle()
+        since = env.cycle
+        warm_hit = env.lookup(0, s, kept)
+        await env.settle()
+        if warm_hit.page != page or reads_of(env, address, since):
+            env.fail(f"{label}: the cached half gave 0x{warm_hit.page:x} with {reads_of(env, address, since)} reads")
+
+        # The unmapped half, with the other half one cycle behind it
+        since = env.cycle
+        unmapped = env.lookup(0, s, appended)
+        beside = env.lookup(0, s, kept)
+        await env.settle()
+        if unmapped.status != Status.NOT_MAPPED or reads_of(env, address, since) != 1:
+            env.fail(f"{label}: the unmapped half gave {unmapped.status} with {reads_of(env, address, since)} reads")
+        if beside.page != page or not env.is_hit(beside):
+            env.fail(f"{label}: the mapped half behind the miss gave 0x{beside.page:x}, hit {env.is_hit(beside)}")
+
+        # Software appends the half and looks it up
+        env.map(s, appended, page + 1)
+        since = env.cycle
+        appended_miss = env.lookup(0, s, appended)
+        beside = env.lookup(0, s, kept)
+        await env.settle()
+        if appended_miss.page != page + 1 or reads_of(env, address, since) != 1:
+            env.fail(f"{label}: the appended half gave 0x{appended_miss.page:x} with {reads_of(env, address, since)} reads")
+        if beside.page != page or not env.is_hit(beside):
+            env.fail(f"{label}: the other half beside the append gave 0x{beside.page:x}, hit {env.is_hit(beside)}")
+
+        # Both halves and every neighbour hit
+        since = env.cycle
+        hits = [env.lookup(0, s, kept), env.lookup(0, s, appended)]
+        hits += [env.lookup(0, s, 2 * other + k % 2) for k, other in enumerate(neighbours)]
+        await env.settle()
+        if (hits[0].page, hits[1].page) != (page, page + 1):
+            env.fail(f"{label}: after the append the halves gave 0x{hits[0].page:x} and 0x{hits[1].page:x}")
+        evicted = [other for other in neighbours if reads_of(env, env.address_of(s, 2 * other), since)]
+        if reads_of(env, address, since) or evicted:
+            env.fail(f"{label}: after the append the pair was read {reads_of(env, address, since)} times and neighbours {evicted} missed")
+        env.measure_hits(hits)
+
+        # A remap of the kept half and its PAIR invalidation leave no old page
+        env.map(s, kept, page + 2)
+        inv = env.invalidate(InvKind.PAIR, s, appended)
+        await env.wait_inv(inv)
+        since = env.cycle
+        later = [env.lookup(port, s, kept) for port in range(params.num_ports)] + [env.lookup(0, s, appended)]
+        await env.settle()
+        for ticket in later:
+            wanted = page + 2 if ticket.block == kept else page + 1
+            if ticket.page != wanted:
+                env.fail(f"{label}: {ticket.describe()} after the PAIR invalidation gave 0x{ticket.page:x}, not 0x{wanted:x}")
+        if reads_of(env, address, since) != 1:
+            env.fail(f"{label}: the pair was read {reads_of(env, address, since)} times after the PAIR invalidation, once expected")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_fill_at_the_pick_of_an_all(dut):
+    """A read is outstanding when software changes its pair, and an ALL
+    (kind 2 or 3, or a SEQ that wraps the generation) is accepted so that
+    the read's beat falls at every edge from two before its acceptance to
+    three after. The fill of the old data never survives, so lookups
+    accepted with the invalidation or after its done get the new page."""
+    env = await XlateEnv.create(dut, seed=21, budget=60000)
+    params = env.params
+    s = 7
+    top = mask(params.gen_w)
+    latency = 12
+    env.axi.hold_arready(1)
+    env.axi.config.latency = (latency, latency)
+    kinds = (InvKind.ALL, InvKind.RSVD, InvKind.SEQ)
+    offsets = range(-2, 4)
+    await env.start({s: 2 * len(kinds) * len(offsets) + 2})
+    other_port = 1 % params.num_ports
+    older_lookups = []
+    index = 0
+    for kind in kinds:
+        for offset in offsets:
+            label = f"{kind.name} with the beat {offset} edges after its acceptance"
+            block = 2 * index + (index & 1)
+            old_page, new_page = 0x20000 + index, 0x30000 + index
+            env.map(s, block, old_page)
+            env.map(s, block ^ 1, 0x40000 + index)
+            while kind == InvKind.SEQ and env.model.gen_of(s) != top:
+                await env.wait_inv(env.invalidate(InvKind.SEQ, s))
+
+            address = env.address_of(s, block)
+            since = env.cycle
+            older = env.lookup(0, s, block)
+            await env.until(lambda: reads_of(env, address, since) == 1, 50, "the read of the pair issued")
+            ar = max(cycle for cycle, _, seen in env.axi.ar_log if seen == address)
+            # The subordinate took the data at the AR handshake, so the read returns the old page
+            env.map(s, block, new_page)
+            beat = ar + latency
+            accept = beat - offset
+            await env.until(lambda: env.cycle >= accept - 1, 50, "the cycle before the invalidation")
+            inv = env.invalidate(kind, s, block)
+            behind = []
+            if kind != InvKind.SEQ:
+                behind = [env.lookup(other_port, s, block), env.lookup(other_port, s, block ^ 1)]
+            await env.wait_inv(inv)
+            if inv.accept_cycle != accept:
+                env.fail(f"{label}: accepted at {inv.accept_cycle}, not {accept}, o_inv_ready was low")
+            seen_beat = next(b.cycle for b in reversed(env.axi.history) if b.read is not None and b.read.address == address)
+            if seen_beat != beat:
+                env.fail(f"{label}: the beat came at {seen_beat}, not {beat}")
+
+            # A fill of generation top that survived the wrap is hit once the generation is back
+            if kind == InvKind.SEQ:
+                for _ in range(top):
+                    await env.wait_inv(env.invalidate(InvKind.SEQ, s))
+            after = [env.lookup(port, s, block) for port in range(params.num_ports)]
+            await env.settle()
+            for ticket in behind + after:
+                wanted = new_page if ticket.block == block else 0x40000 + index
+                if ticket.status != Status.OK or ticket.page != wanted:
+                    env.fail(f"{label}: {ticket.describe()} gave {ticket.status} 0x{ticket.page:x}, not 0x{wanted:x}")
+            if older.page not in (old_page, new_page):
+                env.fail(f"{label}: the lookup before the invalidation gave 0x{older.page:x}")
+            older_lookups.append(older)
+            index += 1
+    env.measure_misses(older_lookups)
     await env.finish()
