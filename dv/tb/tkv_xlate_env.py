@@ -874,6 +874,30 @@ class XlateEnv:
         bound = 0 if ports == 1 else 2 * self.params.num_ports
         self.measure(figure, short, bound, False, f"{len(accepted)} lookups on {ports} ports over {window} cycles")
 
+        # Every window inside the span in which each port under test holds valid high
+        by_port: dict[int, list[Ticket]] = {}
+        for ticket in tickets:
+            by_port.setdefault(ticket.port, []).append(ticket)
+        first = max(min(t.present_cycle for t in group) for group in by_port.values())
+        last = min(max(t.accept_cycle for t in group if t.accept_cycle is not None) for group in by_port.values())
+        per_cycle: dict[int, int] = {}
+        for cycle in accepted:
+            per_cycle[cycle] = per_cycle.get(cycle, 0) + 1
+        worst, worst_end = 0, first
+        lowest = running = 0
+        for cycle in range(first, last + 1):
+            running += 1 - per_cycle.get(cycle, 0)
+            if running - lowest > worst:
+                worst, worst_end = running - lowest, cycle
+            lowest = min(lowest, running)
+        self.measure(
+            figure + ", worst window",
+            worst,
+            bound,
+            False,
+            f"window ending at cycle {worst_end} of the span from {first} to {last} with {ports} ports valid",
+        )
+
     def check_figures(self) -> None:
         log = self.dut._log
         misses = []
