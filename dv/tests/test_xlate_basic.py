@@ -4,10 +4,13 @@ from __future__ import annotations
 
 import random
 
-from tkv_xlate_env import AR_AFTER_ACCEPT, MISS_OVER_READ, XlateEnv, xlate_test
+from tkv_xlate_env import AR_AFTER_ACCEPT, INV_DONE_BOUND, MISS_OVER_READ, XlateEnv, xlate_test
 from tkv_xlate_model import (
     CTRL_RESET,
     ID_VALUE,
+    IRQ_CMD_DONE,
+    IRQ_MASK,
+    IRQ_PROTOCOL,
     REG_CMD,
     REG_CNT_BUS_ERROR,
     REG_CNT_HIT,
@@ -33,8 +36,12 @@ from tkv_xlate_model import (
     REG_PARAMS,
     REG_STATUS,
     REG_TLB_PARAMS,
+    READ_ONLY,
+    REGISTERS,
     STATUS_BUSY,
     STATUS_IDLE,
+    STATUS_OUTSTANDING_MASK,
+    STATUS_OUTSTANDING_SHIFT,
     CmdOp,
     InvKind,
     Status,
@@ -42,6 +49,7 @@ from tkv_xlate_model import (
     entry_value,
     mask,
     set_index,
+    write_entry_fields,
 )
 
 
@@ -444,4 +452,223 @@ async def test_xlate_cmd_done_interrupt(dut):
     await env.cycles(3)
     if not await env.regs.read(REG_IRQ_STATUS) & (1 << 3):
         env.fail("a READ command did not set CMD_DONE")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_hit_latency_every_port(dut):
+    """Every port sends hits in turn, one acceptance per cycle across the
+    ports, so each lookup is picked at the edge after its acceptance and
+    every hit has the same latency of at most 6."""
+    env = await XlateEnv.create(dut, seed=13, budget=20000)
+    params = env.params
+    pairs = distinct_set_pairs(env, 1, min(16, params.tlb_sets))
+    for pair in pairs:
+        env.map(1, 2 * pair, 0x300 + pair)
+        env.map(1, 2 * pair + 1, 0x400 + pair)
+    await env.start({1: 2 * max(pairs) + 2})
+    await warm(env, 1, pairs)
+    reads = len(env.axi.ar_log)
+
+    period = max(params.num_ports, spaced_gap(params.rsp_depth) + 1)
+    rng = random.Random(13)
+    tickets = []
+    for port in range(params.num_ports):
+        for index in range(40):
+            gap = port if index == 0 else period - 1
+            tickets.append(env.lookup(port, 1, 2 * rng.choice(pairs) + rng.randrange(2), gap))
+    await env.settle()
+    if len(env.axi.ar_log) != reads:
+        env.fail(f"{len(env.axi.ar_log) - reads} reads while every lookup should hit")
+    late = [t for t in tickets if t.accept_cycle != t.present_cycle]
+    if late:
+        env.fail(f"{late[0].describe()} presented at {late[0].present_cycle} was accepted at {late[0].accept_cycle}")
+    accepts = [t.accept_cycle for t in tickets]
+    if len(set(accepts)) != len(accepts):
+        env.fail("two lookups were accepted in one cycle, so not every lookup could be picked at once")
+    latencies = env.measure_hits(tickets, "hit latency, every port in turn")
+    if len(latencies) != len(tickets):
+        env.fail(f"only {len(latencies)} of {len(tickets)} lookups were hits")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_hits_with_unissued_misses(dut):
+    """Every MSHR holds a long read and more cold misses wait unissued
+    behind them. Hits on a port with free entries keep the hit latency."""
+    env = await XlateEnv.create(dut, seed=14, budget=40000)
+    params = env.params
+    pairs = distinct_set_pairs(env, 1, min(8, params.tlb_sets // 2))
+    for pair in pairs:
+        env.map(1, 2 * pair + 1, 0x900 + pair)
+    unissued = 2 if params.num_ports > 1 else params.rsp_depth - params.num_mshr - 1
+    cold = params.num_mshr + unissued
+    for block in range(2 * cold):
+        env.map(2, block, 0xA00 + block)
+    await env.start({1: 2 * max(pairs) + 2, 2: 2 * cold})
+    for pair in pairs:
+        env.lookup(0, 1, 2 * pair + 1)
+    await env.settle()
+
+    env.axi.config.latency = (400, 500)
+    miss_ports = list(range(1, params.num_ports)) or [0]
+    misses = [env.lookup(miss_ports[index % len(miss_ports)], 2, 2 * index) for index in range(cold)]
+    await env.until(lambda: all(t.accept_cycle is not None for t in misses), 200, "every cold miss accepted")
+    await env.until(lambda: env.axi.outstanding() == params.num_mshr, 200, "every MSHR outstanding")
+
+    entries = params.rsp_depth - sum(1 for t in misses if t.port == 0)
+    hits = [env.lookup(0, 1, 2 * pairs[index % len(pairs)] + 1, spaced_gap(entries)) for index in range(40)]
+    await env.until(lambda: all(t.taken_cycle is not None for t in hits), 2000, "the hits answered")
+    if env.axi.outstanding() != params.num_mshr or len(env.axi.ar_log) != len(pairs) + params.num_mshr:
+        env.fail("a read ended or an unissued miss was issued before the hits were answered")
+    env.measure_hits(hits, "hit latency with misses unissued")
+    await env.settle()
+    if any(t.status != Status.OK for t in misses):
+        env.fail("a cold miss was not answered OK")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_register_access_types(dut):
+    """Every RO register refuses writes and keeps its value, every address
+    outside the map refuses reads and writes, IRQ_STATUS clears only the
+    bits written with 1 in strobed bytes, and a CMD write without strobe
+    bit 0 starts nothing."""
+    env = await XlateEnv.create(dut, seed=15, budget=12000)
+    regs = env.regs
+    await env.start({})
+
+    read_only = sorted(READ_ONLY)
+    before = await regs.read_many(read_only)
+    for address in read_only:
+        transfer = await regs.access(address, write=True, data=0xFFFF_FFFF)
+        if not transfer.error:
+            env.fail(f"write to the RO register 0x{address:03x} returned no PSLVERR")
+    after = await regs.read_many(read_only)
+    for address, old, new in zip(read_only, before, after):
+        if old != new:
+            env.fail(f"RO register 0x{address:03x} read 0x{old:08x} before a refused write and 0x{new:08x} after it")
+
+    # Every word address outside the map, and a few at the top of the space
+    holes = [address for address in range(0, 0x100, 4) if address not in REGISTERS] + [0x100, 0x7FC, 0xFFC]
+    for address in holes:
+        read = await regs.access(address)
+        write = await regs.access(address, write=True, data=0xA5A5_A5A5)
+        if not read.error or not write.error:
+            env.fail(f"address 0x{address:03x} outside the map gave PSLVERR {read.error} on a read and {write.error} on a write")
+
+    # W1C with strobes, with CMD_DONE and PROTOCOL both set
+    await env.command(CmdOp.READ, seq=1)
+    env.axi.inject("bad_id")
+    await env.cycles(4)
+    both = IRQ_CMD_DONE | IRQ_PROTOCOL
+    if await regs.read(REG_IRQ_STATUS) != both:
+        env.fail("a READ command and a stray beat did not set CMD_DONE and PROTOCOL alone")
+    await regs.write(REG_IRQ_STATUS, 0)
+    await regs.write(REG_IRQ_STATUS, IRQ_MASK, strobe=0xE)
+    if await regs.read(REG_IRQ_STATUS) != both:
+        env.fail("a write of zeros, or of ones without byte 0, cleared an IRQ_STATUS bit")
+    await regs.write(REG_IRQ_STATUS, IRQ_PROTOCOL, strobe=0x1)
+    if await regs.read(REG_IRQ_STATUS) != IRQ_CMD_DONE:
+        env.fail("a write of the PROTOCOL bit did not clear it alone")
+    await regs.write(REG_IRQ_STATUS, IRQ_MASK)
+
+    # A WRITE command without strobe bit 0
+    await regs.write(REG_DIR_INDEX, 3)
+    for address, value in write_entry_fields(env.params, env.base_of(3), 9, True):
+        await regs.write(address, value)
+    transfer = await regs.write(REG_CMD, command_word(CmdOp.WRITE), strobe=0xE)
+    status, irq = await regs.read_many([REG_STATUS, REG_IRQ_STATUS])
+    if status & STATUS_BUSY or irq & IRQ_CMD_DONE:
+        env.fail(f"a CMD write of cycle {transfer.cycle} without strobe bit 0 set BUSY or CMD_DONE")
+    await env.command(CmdOp.READ, seq=3)
+    if await regs.read(REG_DIR_CTRL) != 0:
+        env.fail("a CMD write without strobe bit 0 wrote the directory entry")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_busy_guard_during_command(dut):
+    """An INVALIDATE command waits for a response that the consumer holds.
+    While it does, BUSY reads 1, CMD_DONE stays clear, every guarded write
+    returns PSLVERR and the channel accepts nothing. Once the response is
+    taken the command is done within 4 cycles."""
+    env = await XlateEnv.create(dut, seed=16, budget=12000)
+    regs = env.regs
+    env.map(1, 0, 0x11)
+    await env.start({1: 8})
+    await regs.write(REG_DIR_INDEX, 1)
+    await regs.write(REG_INV_BLOCK, 2)
+    await regs.write(REG_IRQ_STATUS, IRQ_MASK)
+
+    env.stall(0)
+    held = env.lookup(0, 1, 0)
+    await env.until(lambda: held.shown_cycle is not None, 200, "the held response shown")
+    issued = await regs.write(REG_CMD, command_word(CmdOp.INVALIDATE, InvKind.ALL))
+    channel = env.invalidate(InvKind.PAIR, 1, 0)
+    guarded = [
+        (REG_CMD, command_word(CmdOp.READ)),
+        (REG_DIR_INDEX, 3),
+        (REG_DIR_BASE_LO, 0x4000),
+        (REG_DIR_BASE_HI, 1),
+        (REG_DIR_CAPACITY, 5),
+        (REG_DIR_CTRL, 0),
+        (REG_INV_BLOCK, 7),
+    ]
+    for address, data in guarded:
+        transfer = await regs.access(address, write=True, data=data)
+        if not transfer.error:
+            env.fail(f"write of 0x{data:x} to 0x{address:03x} while the command waited returned no PSLVERR")
+    status, irq = await regs.read_many([REG_STATUS, REG_IRQ_STATUS])
+    if not status & STATUS_BUSY or irq & IRQ_CMD_DONE:
+        env.fail(f"STATUS 0x{status:x} and IRQ_STATUS 0x{irq:x} while the command waited for the held response")
+    if channel.accept_cycle is not None:
+        env.fail(f"the channel accepted an invalidation at {channel.accept_cycle} while a command was in progress")
+    if await regs.read(REG_DIR_INDEX) != 1 or await regs.read(REG_INV_BLOCK) != 2:
+        env.fail("a refused write changed DIR_INDEX or INV_BLOCK")
+
+    env.stall(0, False)
+    last_busy, _ = await env.wait_command(issued.cycle)
+    if last_busy > max(issued.cycle, held.taken_cycle) + INV_DONE_BOUND:
+        env.fail(f"BUSY read 1 in cycle {last_busy}, the held response was taken at {held.taken_cycle}")
+    await env.wait_inv(channel)
+    if not await regs.read(REG_IRQ_STATUS) & IRQ_CMD_DONE:
+        env.fail("CMD_DONE not set after the command was done")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_idle_status(dut):
+    """STATUS.IDLE reads 0 while lookups wait in their FIFOs with
+    CTRL.ENABLE at 0, and while a read is outstanding, and reads 1 with a
+    completed response that the consumer has not taken."""
+    env = await XlateEnv.create(dut, seed=17, budget=12000)
+    regs = env.regs
+    for block in range(8):
+        env.map(2, block, 0x2200 + block)
+    await env.start({2: 8}, enable=False)
+    held = [env.lookup(0, 2, 0), env.lookup(0, 2, 1)]
+    await env.until(lambda: all(t.accept_cycle is not None for t in held), 50, "the lookups in the FIFO")
+    await env.cycles(10)
+    if await regs.read(REG_STATUS) & STATUS_IDLE:
+        env.fail("STATUS.IDLE reads 1 with two lookups in a FIFO")
+
+    env.axi.config.latency = (60, 60)
+    await env.write_ctrl(True)
+    await env.until(lambda: env.axi.outstanding() == 1, 50, "the read outstanding")
+    # OUTSTANDING is sampled in the cycle before the setup cycle
+    await env.cycles(2)
+    status = await regs.read(REG_STATUS)
+    if status & STATUS_IDLE or status >> STATUS_OUTSTANDING_SHIFT & STATUS_OUTSTANDING_MASK != 1:
+        env.fail(f"STATUS reads 0x{status:x} with one read outstanding")
+    await env.settle()
+    await env.wait_idle()
+
+    env.stall(0)
+    kept = env.lookup(0, 2, 0)
+    await env.until(lambda: kept.shown_cycle is not None, 50, "the response shown")
+    await env.wait_idle()
+    if kept.taken_cycle is not None:
+        env.fail("the stalled consumer took its response")
+    env.stall(0, False)
     await env.finish()
