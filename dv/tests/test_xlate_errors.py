@@ -4,11 +4,17 @@ from __future__ import annotations
 
 import random
 
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
 from test_xlate_review import reads_of
 from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, xlate_test
 from tkv_xlate_model import (
+    ERR_DROPPED_MAX,
+    ERR_LOG_DEPTH,
     IRQ_BUS_ERROR,
     IRQ_DROPPED,
+    IRQ_MASK,
     IRQ_PROTOCOL,
     REG_ERR_BLOCK,
     REG_ERR_DROPPED,
@@ -134,4 +140,156 @@ async def test_xlate_random_errors(dut):
     await env.settle()
     config.slverr_rate = config.decerr_rate = config.exokay_rate = config.no_last_rate = config.bad_id_rate = 0.0
     await env.cycles(20)
+    await env.finish()
+
+
+async def fill_log(env: XlateEnv) -> None:
+    """Stray beats until the log holds 8 records, then ERR_DROPPED cleared."""
+    level = await env.regs.read(REG_ERR_LEVEL)
+    for _ in range(ERR_LOG_DEPTH - level):
+        env.axi.inject("bad_id")
+    await env.cycles(ERR_LOG_DEPTH - level + 4)
+    await env.regs.write(REG_ERR_DROPPED, 0)
+    if await env.regs.read(REG_ERR_LEVEL) != ERR_LOG_DEPTH:
+        env.fail("the error log did not fill with 8 stray beats")
+
+
+async def beat_against_write(env: XlateEnv, address: int, data: int, delta: int) -> int:
+    """A stray beat at edge r, and a write whose access cycle ends delta
+    edges after the record's arrival at r+1. Returns r."""
+    beat = env.cycle + 8
+    write = cocotb.start_soon(env.regs.access(address, write=True, data=data, at=beat + 1 + delta))
+    await env.until(lambda: env.cycle >= beat - 1, 20, "the cycle before the beat")
+    env.axi.inject("bad_id")
+    transfer = await write
+    if transfer.error:
+        env.fail(f"write of 0x{data:x} to 0x{address:03x} in cycle {transfer.cycle} returned PSLVERR")
+    if env.axi.history[-1].cycle != beat:
+        env.fail(f"the stray beat came at {env.axi.history[-1].cycle}, not {beat}")
+    return beat
+
+
+class IrqTrace:
+    """o_irq in every testbench cycle."""
+
+    def __init__(self, env: XlateEnv):
+        self.env = env
+        self.levels: dict[int, int] = {}
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self) -> None:
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            value = dut.o_irq.value
+            self.levels[self.env.cycle] = int(value) if value.is_resolvable else -1
+
+
+@xlate_test()
+async def test_xlate_error_log_saturates(dut):
+    """268 stray beats: 8 records, ERR_DROPPED stops at 255 while
+    CNT_BUS_ERROR counts them all. ERR_DROPPED clears only with strobe bit 0,
+    whatever the data, and ERR_POP moves on only with data bit 0 and strobe
+    bit 0, and does nothing on an empty log."""
+    env = await XlateEnv.create(dut, seed=35, budget=20000)
+    regs = env.regs
+    await env.start({})
+    beats = ERR_LOG_DEPTH + ERR_DROPPED_MAX + 5
+    for _ in range(beats):
+        env.axi.inject("bad_id")
+    await env.until(lambda: not env.axi.injections, beats + 20, "every stray beat sent")
+    counters = await env.check_counters()
+    level, dropped, status = await regs.read_many([REG_ERR_LEVEL, REG_ERR_DROPPED, REG_IRQ_STATUS])
+    if (level, dropped, counters["bus_error"]) != (ERR_LOG_DEPTH, ERR_DROPPED_MAX, beats):
+        env.fail(f"after {beats} stray beats ERR_LEVEL {level}, ERR_DROPPED {dropped} and CNT_BUS_ERROR {counters['bus_error']}")
+    if status & (IRQ_PROTOCOL | IRQ_DROPPED) != IRQ_PROTOCOL | IRQ_DROPPED:
+        env.fail(f"IRQ_STATUS 0x{status:x} after the log overflowed")
+
+    await regs.write(REG_ERR_DROPPED, 0, strobe=0xE)
+    if await regs.read(REG_ERR_DROPPED) != ERR_DROPPED_MAX:
+        env.fail("a write to ERR_DROPPED without strobe bit 0 cleared it")
+    await regs.write(REG_ERR_DROPPED, 0x1234_5678, strobe=0x1)
+    if await regs.read(REG_ERR_DROPPED) != 0:
+        env.fail("a write of nonzero data with strobe bit 0 did not clear ERR_DROPPED")
+    env.axi.inject("bad_id")
+    await env.cycles(4)
+    if await regs.read(REG_ERR_DROPPED) != 1:
+        env.fail("a record that found the log full after the clear was not counted")
+
+    await regs.write(REG_ERR_POP, 0xFFFF_FFFE)
+    await regs.write(REG_ERR_POP, 1, strobe=0xE)
+    if await regs.read(REG_ERR_LEVEL) != ERR_LOG_DEPTH:
+        env.fail("an ERR_POP write without data bit 0 or strobe bit 0 removed a record")
+    records = await pop_all(env)
+    if len(records) != ERR_LOG_DEPTH or any(info & 7 != ErrKind.BAD_ID or info >> 16 or block for info, block in records):
+        env.fail(f"the full log held {[(hex(i), b) for i, b in records]}")
+    transfer = await regs.access(REG_ERR_POP, write=True, data=1)
+    info, block, level = await regs.read_many([REG_ERR_INFO, REG_ERR_BLOCK, REG_ERR_LEVEL])
+    if transfer.error or (info, block, level) != (0, 0, 0):
+        env.fail(f"a pop of the empty log gave PSLVERR {transfer.error}, then ERR_INFO 0x{info:x}, ERR_BLOCK 0x{block:x}, ERR_LEVEL {level}")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_error_log_races(dut):
+    """A record arriving at the edge of a pop, of an ERR_DROPPED clear and
+    of an IRQ_STATUS clear, and one edge either side. The pop makes room
+    first, a drop at the clear's edge is counted after it, and an event at
+    the clear's edge wins. o_irq follows two edges after the beat and one
+    edge after the clear."""
+    env = await XlateEnv.create(dut, seed=36, budget=20000)
+    regs = env.regs
+    await env.start({})
+    trace = IrqTrace(env)
+    await regs.write(REG_IRQ_ENABLE, IRQ_PROTOCOL)
+
+    # The first beat raises o_irq from the cycle that starts at r+2
+    beat = env.cycle + 6
+    await env.until(lambda: env.cycle >= beat - 1, 20, "the cycle before the beat")
+    env.axi.inject("bad_id")
+    await env.cycles(6)
+    # Testbench cycle c ends at edge c, so the cycle that starts at edge e is e+1
+    if (trace.levels.get(beat + 2), trace.levels.get(beat + 3)) != (0, 1):
+        env.fail(f"o_irq was {trace.levels.get(beat + 2)} and {trace.levels.get(beat + 3)} in the cycles from edges r+1 and r+2 of a beat at {beat}")
+    clear = await regs.write(REG_IRQ_STATUS, IRQ_MASK)
+    await env.cycles(3)
+    if (trace.levels.get(clear.cycle + 1), trace.levels.get(clear.cycle + 2)) != (1, 0):
+        env.fail(f"o_irq was {trace.levels.get(clear.cycle + 1)} and {trace.levels.get(clear.cycle + 2)} around a clear ending at edge {clear.cycle}")
+
+    for delta in (-1, 0, 1):
+        await fill_log(env)
+        await beat_against_write(env, REG_ERR_POP, 1, delta)
+        level, dropped = await regs.read_many([REG_ERR_LEVEL, REG_ERR_DROPPED])
+        expected = (ERR_LOG_DEPTH, 0) if delta <= 0 else (ERR_LOG_DEPTH - 1, 1)
+        if (level, dropped) != expected:
+            env.fail(f"pop {delta} edges from a record's arrival at a full log left ERR_LEVEL {level} and ERR_DROPPED {dropped}, not {expected}")
+
+    for delta in (-1, 0, 1):
+        await fill_log(env)
+        env.axi.inject("bad_id")
+        await env.cycles(4)
+        await beat_against_write(env, REG_ERR_DROPPED, 0xFFFF_FFFF, delta)
+        dropped = await regs.read(REG_ERR_DROPPED)
+        expected = 1 if delta <= 0 else 0
+        if dropped != expected:
+            env.fail(f"ERR_DROPPED cleared {delta} edges from a drop reads {dropped}, not {expected}")
+
+    # o_irq in the cycles that start at w+1 and w+2, for a clear ending at w
+    irq_after_clear = {-1: (0, 1), 0: (1, 1), 1: (0, 0)}
+    await pop_all(env)
+    for delta in (-1, 0, 1):
+        env.axi.inject("bad_id")
+        await env.cycles(4)
+        beat = await beat_against_write(env, REG_IRQ_STATUS, IRQ_MASK, delta)
+        status = await regs.read(REG_IRQ_STATUS)
+        expected = IRQ_PROTOCOL if delta <= 0 else 0
+        if status & IRQ_PROTOCOL != expected:
+            env.fail(f"IRQ_STATUS reads 0x{status:x} after a clear {delta} edges from a PROTOCOL event")
+        clear_edge = beat + 1 + delta
+        levels = (trace.levels.get(clear_edge + 2), trace.levels.get(clear_edge + 3))
+        if levels != irq_after_clear[delta]:
+            env.fail(f"o_irq was {levels} in the two cycles after a clear {delta} edges from a PROTOCOL event, not {irq_after_clear[delta]}")
+        await pop_all(env)
+        await regs.write(REG_IRQ_STATUS, IRQ_MASK)
     await env.finish()
