@@ -285,7 +285,10 @@ same cycle. The MSHR then writes the pair into the TLB (a fill), except when:
 - the key's generation differs from the sequence's current generation,
 - neither half is mapped.
 
-The MSHR frees at its beat, whether or not it fills.
+The MSHR frees at its beat, whether or not it fills. A beat taken at edge
+``r`` writes its fill at edge ``r+1``, so the fill of a beat taken at the
+acceptance edge of an ALL, or of a SEQ that wraps, falls on that
+invalidation's pick and is dropped.
 
 Take a read of a pair whose beat is at edge ``r``, and a lookup of the same
 pair picked at edge ``p``. If ``r <= p`` the lookup finds the fill (a hit), or
@@ -699,7 +702,9 @@ Address  Name            Access  Contents
                                  command, reset 0
 0x024    DIR_BASE_LO     RW      Bits 31:6 of BASE, reset 0
 0x028    DIR_BASE_HI     RW      Bits ADDR_W-33:0 hold bits ADDR_W-1:32 of
-                                 BASE, reset 0 (no bits at ADDR_W 32)
+                                 BASE, reset 0. At ADDR_W 32 it has no
+                                 bits and reads 0, and a write is not an
+                                 error
 0x02C    DIR_CAPACITY    RW      Bits BLOCK_W:0, CAPACITY, reset 0
 0x030    DIR_CTRL        RW      Bit 0 ENABLE, reset 0
 0x034    DIR_GEN         RO      Bits GEN_W-1:0, the generation returned by
@@ -790,7 +795,7 @@ These writes return ``o_pslverr`` high and change nothing:
 
 - a write to CMD, DIR_INDEX, the data registers or INV_BLOCK while BUSY is 1
   in its access cycle,
-- a write to CMD with OP 3 and KIND 3.
+- a write to CMD with ``i_pstrb`` bit 0 set, OP 3 and KIND 3.
 
 A CAPACITY above 2^BLOCK_W acts as 2^BLOCK_W. A READ of an entry that was not
 written since reset returns ENABLE 0, the entry's generation, and undefined
