@@ -477,11 +477,14 @@ the access cycle of an APB write to CMD, which the register block sees in the
 setup cycle before. The held item is picked at the next edge ahead of every
 lookup.
 
-The pick toggles the epoch bit. Every lookup carries the bit of its own pick,
-and two counters count the lookups in flight of each epoch, incremented at the
-pick and decremented at the response handshake. The handshakes of all ports
-are registered for a cycle and then subtracted as a popcount. The old epoch's
-counter cannot wrap, because the next toggle waits for it to reach zero.
+The pick of an invalidation toggles the epoch bit. Every lookup carries the
+bit of its own pick, and two counters count the lookups in flight of each
+epoch, incremented at the pick and decremented at the response handshake. The
+handshakes of all ports are registered for a cycle and then subtracted as a
+popcount. The old epoch's counter cannot wrap, because the next toggle waits
+for it to reach zero. A READ leaves the epoch alone, because it is done
+without that wait, and a toggle there would put lookups of two epochs into
+the count that the next invalidation takes as new.
 
 State changes are applied at the edge that picks the item:
 
