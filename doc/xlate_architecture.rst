@@ -242,7 +242,7 @@ Port                Dir  Type                               Timing    Meaning
 ``o_ctrl``          out  ``xl_ctrl_reg_t``                  reg       CTRL
 ``o_cmd_*``         out  as ``tkv_xlate_inval`` takes them            Command and its data registers
 ``i_busy``          in   1                                  reg       STATUS.BUSY, and the refusal of writes
-``i_cmd_done``      in   1                                  reg       CMD_DONE event
+``i_cmd_done``      in   1                                  comb      CMD_DONE event
 ``i_read_done``     in   1                                  reg       Load the data registers and DIR_GEN from
 ``i_read``          in   ``xl_dir_read_t``                  reg       ``i_read`` at the end of this cycle
 ``i_events``        in   ``xl_events_t``                    comb      Counter events of this cycle
