@@ -121,7 +121,7 @@ BUILDS = {
         "|test_port_reinit_time|test_port_turn_among_free_flood|test_port_hold_stops_probing_frees|test_port_lone_repeat"
         "|test_port_rules_exercised|test_port_reinit_behind_requests"
         "|test_longest_free_chain|test_reset_on_decode_error|test_status_idle_after_acceptance|test_free_behind_refill_wait|test_free_behind_long_refill|test_free_behind_spilled_refill"
-        "|test_batch_behind_queue_filling_free|test_alloc_among_evicting_frees"
+        "|test_batch_behind_queue_filling_free|test_alloc_among_evicting_frees|test_free_behind_alloc_among_evicting_frees"
         "|test_refill_behind_early_frees|test_refill_wait_grows"
         "|test_reinit_turn_fairness|test_reinit_turn_among_free_flood",
     ),

@@ -142,6 +142,13 @@ LONE_STREAM = "one stream is accepted at most every other cycle by the registere
 KNOWN_MISSES: list[KnownMiss] = [
     KnownMiss("test_random_mixed", "small", "cycles per request", LONE_STREAM),
     KnownMiss("test_batch_heavy_throughput", "small", "cycles per request", LONE_STREAM),
+    KnownMiss(
+        "test_free_behind_alloc_among_evicting_frees",
+        "chain",
+        "free latency",
+        "review row Y3: an order-1 FREE accepted right behind an order-1 ALLOC, which waits for order-0 FREEs "
+        "held in the issue unit by map 0's drain, is answered after 17 cycles against 16",
+    ),
 ]
 
 # The one-stream corners of make -C dv sweep miss for the same reason, with

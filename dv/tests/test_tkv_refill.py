@@ -1251,3 +1251,106 @@ async def test_alloc_among_evicting_frees(dut):
     dut._log.info("longest free latency %d of %d: %s", worst[0], bound, worst[1])
     await env.free_all()
     await env.finish()
+
+
+# A FREE right behind an allocation that waits for FREEs held by a drain
+
+# FREEs accepted back to back before the port holds order-0 FREEs on map 0's
+# busy flag: seven that fire and evict before the map turns busy, and three
+# more that wait in the issue unit for its drain
+EVICTING_FREES = 7
+DRAIN_WAITERS = 3
+
+
+def _waiting_frees_not_run(build) -> Optional[str]:
+    if build.num_streams < 8:
+        return f"the FREEs come from seven streams beside the ALLOC's, and NUM_STREAMS is {build.num_streams}"
+    return None
+
+
+@tkv_test(not_run=_waiting_frees_not_run)
+async def test_free_behind_alloc_among_evicting_frees(dut):
+    """The layout of test_alloc_among_evicting_frees: a full order-0 queue
+    with more blocks in the bitmap, and order-0 FREEs of even pages below it
+    whose buddies are live, so that every one evicts into map 0's pending
+    buffer. Streams 1 to 7 present one FREE each in one cycle, and streams 1
+    to 3 a second one, so that ten are accepted back to back. The last three
+    are accepted before the port sees map 0 busy and wait in the issue unit
+    for its drain. Stream 0's ALLOC presents so that it is known when the
+    port first holds those FREEs, and stream 1 then presents a FREE of order
+    1, which touches no busy map and can be accepted in the cycle after the
+    ALLOC. That FREE waits for the ALLOC, which waits for the FREEs ahead of
+    it. Stream 4 presents one more order-0 FREE, which the port holds until
+    the drain. The ALLOC is of order 0, or of order 1 with one free order-1
+    block, whose plan is not proof against a merge. Every FREE is checked
+    against the free bound and the ALLOC against the allocation bound, and
+    the log gives the acceptance order and the FREE accepted after the
+    ALLOC."""
+    env = await Env.create(dut, seed=717, budget=300_000, name="free behind alloc among evicting frees")
+    build = env.build
+    bound = free_bound(build.max_order)
+    flood = [2 * (31 - index) for index in range(EVICTING_FREES + DRAIN_WAITERS + 1)]
+    base = usable_region(env, 256)
+    high = [base + 65 + 2 * index for index in range(2 * QUEUE_DEPTH)]
+    # The order-1 FREE's own block, with its buddy live
+    single = base + 128
+    worst = (0, "")
+    for order in (0, 1):
+        await drain_pool(env)
+        await make_region(env, base, 128, 0)
+        await make_region(env, single, 4, 1)
+        for index, page in enumerate(high):
+            env.send(Request(Op.FREE, order=0, page=page), lane(env, index))
+        if order == 1:
+            for page in (base, base + 1):
+                env.send(Request(Op.FREE, order=0, page=page), 0)
+        await quiet_engine(env)
+        if env.model.free_blocks(0) != high or env.model.free_count(1) != order:
+            env.fail(f"the layout is not the {len(high)} high order-0 blocks with {order} free order-1 block")
+
+        # First FREEs in one cycle, then the second ones right behind them
+        planned = env.cycle + 4
+        frees = []
+        for index, page in enumerate(flood[:EVICTING_FREES]):
+            frees.append(await present_at(env, Request(Op.FREE, order=0, page=base + page), index + 1, planned))
+        for index, page in enumerate(flood[EVICTING_FREES:-1]):
+            frees.append(env.send(Request(Op.FREE, order=0, page=base + page, gap=0), index + 1))
+        frees.append(env.send(Request(Op.FREE, order=0, page=base + flood[-1], gap=0), DRAIN_WAITERS + 1))
+        frees.append(env.send(Request(Op.FREE, order=1, page=single, gap=0), 1))
+
+        # The flood is accepted from planned + 2, so the ALLOC is known from
+        # the grant that follows the tenth FREE's
+        waiting = EVICTING_FREES + DRAIN_WAITERS
+        alloc = await present_at(env, Request(Op.ALLOC, order=order), 0, planned + waiting)
+        await env.settle()
+        tickets = frees + [alloc]
+        for ticket in tickets:
+            env.expect(ticket, Status.OK)
+
+        # Alignment at the ports
+        accepted = ordered(tickets)
+        cycles = [ticket.accept_cycle for ticket in accepted]
+        position = accepted.index(alloc)
+        after = accepted[position + 1] if position + 1 < len(accepted) else None
+        aligned = (
+            position == waiting
+            and after is frees[-1]
+            and cycles[: waiting + 2] == list(range(cycles[0], cycles[0] + waiting + 2))
+        )
+        name = f"ALLOC of order {order} among {len(flood)} order-0 FREEs: {timeline(tickets)}"
+        if aligned:
+            note = f"the ALLOC follows the {waiting} FREEs back to back and the order-1 FREE follows it"
+        else:
+            note = f"the ALLOC is accepted after {position} of the FREEs, not right after the {waiting} with the order-1 FREE behind it"
+        if after is None:
+            dut._log.info("%s; %s, and no FREE is accepted after it", name, note)
+        else:
+            dut._log.info("%s; %s, and the FREE after it takes %d cycles", name, note, after.latency)
+            if after.latency > worst[0]:
+                worst = (after.latency, name)
+        for ticket in frees:
+            env.measure("free latency", ticket.latency, bound, name)
+        env.measure("alloc latency", alloc.latency, ALLOC_BOUND, name)
+    dut._log.info("longest latency of a FREE accepted right after the ALLOC %d of %d: %s", worst[0], bound, worst[1])
+    await env.free_all()
+    await env.finish()
