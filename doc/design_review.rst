@@ -838,14 +838,31 @@ Sixth review
      - High
      - None in this change. Closing the window needs each map's pending
        count at the port, next to the evictions that FREEs in flight can
-       still cause, which belongs to a change of the free map. The case is
-       measured by a directed test, which sweeps the ALLOC over the first
-       nine cycles of such a flood at orders 0 and 1. Its worst FREE takes
-       14 of 16 cycles on the chain build, 11 of 28 on the mid build, 9 of
-       22 on the edge build and 14 of 28 at 2^20 pages, so the sweep does
-       not reach the hand-worked
-       alignment, and the case stays open in the README's known issues.
-     - ``test_alloc_among_evicting_frees``
+       still cause, which belongs to a change of the free map. A sweep of
+       the ALLOC over the first nine cycles of such a flood at orders 0 and
+       1 takes at most 14 of 16 cycles on the chain build, 11 of 28 on the
+       mid build, 9 of 22 on the edge build and 14 of 28 at 2^20 pages. All
+       its FREEs are of order 0. At most offsets the round robin accepts
+       the ALLOC right after the seventh FREE, before any FREE waits for
+       the drain, and where the ALLOC of order 1 comes after the FREEs that
+       wait for it, the port holds the order-0 FREEs behind the ALLOC until
+       map 0 is no longer busy. A FREE of order 1 is not held there and
+       reaches the case. That ALLOC is of order 1, which map 0's flags do
+       not hold, so the fix must also cover an allocation that waits behind
+       FREEs held by a map below its order. The case stays open in the
+       README's known issues and in the known-miss table.
+     - ``test_alloc_among_evicting_frees`` (the sweep), and
+       ``test_free_behind_alloc_among_evicting_frees`` (seed 717): ten
+       order-0 FREEs accepted back to back, of which the last three wait
+       for map 0's drain, an ALLOC of order 1 in the next cycle and a FREE
+       of order 1 in the cycle after. That FREE takes 17 cycles against 16
+       on the chain build (``make -C dv test-chain``, a listed miss) and 17
+       of 28 at 2^20 pages (``make -C dv test-default
+       COCOTB_TEST_FILTER=test_free_behind_alloc_among_evicting_frees``),
+       one less than the hand-worked 18. The port holds an ALLOC of order 0
+       in that place until the drain ends, so the hand-worked 17 behind it
+       is not reached, and the FREE after it takes 10 cycles. The test is
+       not run on builds with fewer than eight streams.
    * - Y4
      - After a reset the headroom register read 0, which counts a stocked
        order as open, although the design text said that the reset values

@@ -421,10 +421,12 @@ Each item gives what is missing or missed and why.
 - A FREE queued behind an allocation can still wait for a free map's drain
   when FREEs accepted before the allocation evict into that map after the two
   cycles that its busy-soon flag covers at the allocation's grant (review row
-  Y3). Worked by hand, this gives 17 of 16 cycles on the chain build.
-  `test_alloc_among_evicting_frees` sweeps such a flood and measures at most
-  14 of 16 there (`make -C dv test-chain`), so it does not reach that
-  alignment. Closing it needs each map's pending count at the port.
+  Y3). `test_free_behind_alloc_among_evicting_frees` puts an order-1 ALLOC
+  right behind order-0 FREEs that wait for map 0's drain and an order-1 FREE
+  right behind the ALLOC, and that FREE is answered after 17 cycles against
+  16 on the chain build (`make -C dv test-chain`, a listed miss). Closing it
+  needs each map's pending count at the port, and a hold that also covers an
+  allocation behind FREEs that wait for a map below its order.
 - One stream alone misses one request every two cycles (2.025 cycles per
   request in `test_random_mixed` and 2.249 in `test_batch_heavy_throughput`
   on the small build (`make -C dv test-small`), up to 2.884 in the one-stream
