@@ -300,8 +300,6 @@ module tkv_xlate_regs
     endcase
   end
 
-  // A CMD write only carries OP and KIND in byte 0, so without its strobe it
-  // names no command and is not refused.
   /* verilator lint_off UNUSEDSIGNAL */
   // Register views of the write data, of which only the fields are used
   xl_cmd_reg_t  cmd_offered;
@@ -310,6 +308,8 @@ module tkv_xlate_regs
   base_addr_t   base_written;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A CMD write carries OP and KIND in byte 0 only, so without its strobe it
+  // names no command and is not refused.
   assign cmd_offered = xl_cmd_reg_t'(i_pwdata);
   assign cmd_reserved = (target == WR_CMD) && i_pstrb[0] && (cmd_offered.op == XL_CMD_INVALIDATE)
       && (cmd_offered.kind == XL_INV_RSVD);
