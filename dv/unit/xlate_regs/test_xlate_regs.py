@@ -398,7 +398,7 @@ class RegsBench:
         self.last_cmd_access = False
         self.last_cmd_valid = None
         self.channel_rate = 0.0
-        self.observed = {"refused": 0, "commands": 0, "drops": 0, "pops": 0, "irq_win": 0}
+        self.observed = {"refused": 0, "commands": 0, "drops": 0}
 
     async def start(self) -> None:
         dut = self.dut
