@@ -125,40 +125,39 @@ module tkv_xlate_unissued
   assign next_onehot = (upper != '0) ? first_one(upper) : first_one(lower);
   assign next_valid = (remaining != '0);
 
-  always_comb begin
+  // One-hot muxes and the slot decode, as generate loops so that no
+  // procedural loop runs over positions times bits
+  for (genvar bit_index = 0; bit_index < POS_W; bit_index++) begin : g_next_pos
     pos_mask_t column;
-    pos_t      value;
-    next_pos = '0;
-    for (int bit_index = 0; bit_index < POS_W; bit_index++) begin
-      for (int pos = 0; pos < SLOTS; pos++) begin
-        value       = pos_t'(pos);
-        column[pos] = value[bit_index];
-      end
-      next_pos[bit_index] = |(next_onehot & column);
+
+    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
+      localparam pos_t POS = pos_t'(pos);
+      assign column[pos] = POS[bit_index];
     end
+
+    assign next_pos[bit_index] = |(next_onehot & column);
   end
 
-  always_comb begin
+  for (genvar bit_index = 0; bit_index < $bits(xl_mshr_key_t); bit_index++) begin : g_next_key
     pos_mask_t column;
-    next_key = '0;
-    for (int bit_index = 0; bit_index < $bits(xl_mshr_key_t); bit_index++) begin
-      for (int pos = 0; pos < SLOTS; pos++) begin
-        column[pos] = key_r[pos][bit_index];
-      end
-      next_key[bit_index] = |(next_onehot & column);
+
+    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
+      assign column[pos] = key_r[pos][bit_index];
     end
+
+    assign next_key[bit_index] = |(next_onehot & column);
   end
 
   // Attach in slot order
-  always_comb begin
-    pos_mask_t column;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int entry = 0; entry < RSP_DEPTH; entry++) begin
-        for (int pos = 0; pos < SLOTS; pos++) begin
-          column[pos] = (slot_r[pos] == pos_t'(port * RSP_DEPTH + entry));
-        end
-        o_attach[port][entry] = |(taken & column);
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_attach_port
+    for (genvar entry = 0; entry < RSP_DEPTH; entry++) begin : g_attach_entry
+      pos_mask_t column;
+
+      for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
+        assign column[pos] = (slot_r[pos] == pos_t'(port * RSP_DEPTH + entry));
       end
+
+      assign o_attach[port][entry] = |(taken & column);
     end
   end
 
