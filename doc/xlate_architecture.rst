@@ -178,7 +178,7 @@ Port                Dir  Type                               Timing    Meaning
                                                                       ``o_err_rec``)
 ``o_take_merges``   out  SLOT_W + 1                         comb      Entries attached by the take, less the
                                                                       taker
-``o_outstanding``   out  ``TKV_XL_OUTSTANDING_W``           reg       Reads between AR and R handshakes
+``o_outstanding``   out  ``TKV_XL_OUTSTANDING_W``           reg       Reads outstanding in the cycle before
 ``o_busy``          out  1                                  reg       An MSHR is busy or a miss is unissued
 ==================  ===  =================================  ========  ==========================================
 
@@ -248,7 +248,8 @@ Port                Dir  Type                               Timing    Meaning
 ``i_events``        in   ``xl_events_t``                    comb      Counter events of this cycle
 ``i_err_valid``     in   1                                  comb      Error record of this cycle's beat, into
 ``i_err_rec``       in   ``xl_err_rec_t``                   comb      the log and the interrupt at its end
-``i_outstanding``   in   ``TKV_XL_OUTSTANDING_W``           reg       STATUS.OUTSTANDING
+``i_outstanding``   in   ``TKV_XL_OUTSTANDING_W``           reg       STATUS.OUTSTANDING of a read in its
+                                                                      setup cycle
 ``i_idle``          in   1                                  reg       The units are idle: every FIFO empty, no
                                                                       entry pending, no MSHR busy, no item held
                                                                       or in progress

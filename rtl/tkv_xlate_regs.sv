@@ -145,7 +145,6 @@ module tkv_xlate_regs
   count_t                                      cnt_merge_r;
   count_t                                      cnt_bus_error_r;
   xl_events_t                                  events_r;
-  logic             [TKV_XL_OUTSTANDING_W-1:0] outstanding_r;
 
   // Error log
   xl_err_rec_t                                 log_head;
@@ -166,7 +165,7 @@ module tkv_xlate_regs
     status_value             = '0;
     status_value.idle        = i_idle && (events_r == '0);
     status_value.busy        = i_busy;
-    status_value.outstanding = outstanding_r;
+    status_value.outstanding = i_outstanding;
 
     info_value               = '0;
     info_value.kind          = log_head.kind;
@@ -481,7 +480,6 @@ module tkv_xlate_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       events_r        <= '0;
-      outstanding_r   <= '0;
       cnt_lookup_r    <= '0;
       cnt_hit_r       <= '0;
       cnt_miss_r      <= '0;
@@ -489,7 +487,6 @@ module tkv_xlate_regs
       cnt_bus_error_r <= '0;
     end else begin
       events_r <= i_events;
-      outstanding_r <= i_outstanding;
       cnt_lookup_r <= count_next(
           cnt_lookup_r, (wr_target == WR_CNT_LOOKUP) && wr_byte0, count_t'(events_r.lookup)
       );

@@ -198,7 +198,6 @@ class RegsModel:
         # The counters add the events of the cycle before, two edges after the event
         self.pending_increments = {name: 0 for name in COUNTERS.values()}
         self.events_before = False
-        self.outstanding_before = 0
         self.log: deque[Record] = deque()
         self.dropped = 0
         self.access = None
@@ -221,7 +220,7 @@ class RegsModel:
             return self.ctrl
         if address == STATUS:
             idle = int(side.idle and not self.events_before)
-            return idle | side.busy << 1 | self.outstanding_before << 8
+            return idle | side.busy << 1 | side.outstanding << 8
         if address == IRQ_STATUS:
             return self.irq_status
         if address == IRQ_ENABLE:
@@ -320,7 +319,6 @@ class RegsModel:
             self.counters[name] = (base + self.pending_increments[name]) & COUNTER_MASK
         self.pending_increments = side.events.increments()
         self.events_before = side.events.any()
-        self.outstanding_before = side.outstanding
 
         # Error log, with the pop ahead of the arrival
         if address == ERR_POP and byte0 and data & 1 and self.log:
@@ -768,10 +766,10 @@ async def test_counters_and_status(dut):
     await bench.cycle(Apb(1, 1, 1, CNT_MISS, 0, 0x1), Side())
     assert await bench.read(CNT_MISS) == 1
 
-    # OUTSTANDING is the count of the cycle before the setup cycle
+    # The miss unit gives OUTSTANDING a cycle late, so the setup cycle's input is shown
     await bench.cycle(Apb(), Side(outstanding=7))
     out = await bench.access(STATUS, False, setup_side=Side(outstanding=2))
-    assert out["o_prdata"] >> 8 & 0x1F == 7
+    assert out["o_prdata"] >> 8 & 0x1F == 2
 
 
 async def random_traffic(bench: RegsBench, cycles: int) -> None:
