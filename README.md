@@ -217,21 +217,9 @@ full-size count includes 33,280 tie cells on the macros' write masks. Both
 builds meet 533 MHz before placement. At 2^14 pages the placed and repaired
 design misses it by 2.7 ps (see the known issues).
 
-Unit runs (`make synth-unit-<module>`, each unit alone with the same SDC).
-The `tkv_free_map` row is this commit's RTL. The others ran on the RTL
-before the rework for placed timing (the front end's on e1f45fd) and have
-not been repeated on this commit's RTL.
-
-| Unit | Size | Cells | WNS reg to reg | WNS input to reg | WNS reg to output | WNS input to output (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `tkv_frontend` | 2^20 pages, 8 streams | 36,541 | +341.1 | +463.9 | +474.0 | +659.7 |
-| `tkv_rsp_slots` | 2 slots | 3,403 | +1,561.8 | +1,120.7 | +1,069.5 | no paths |
-| `tkv_issue` | 2^20 pages | 15,303 | +231.7 | +119.0 | +139.5 | +250.5 |
-| `tkv_free_map` | 2^14 pages, order 0 | 14,670 | +644.8 | +362.0 | +547.7 | no paths |
-| `tkv_order_table` | 2^14 pages | 30,926 | +728.0 | +406.5 | +618.6 | no paths |
-| `tkv_mark_buffer` | 2^14 pages | 21,727 | +783.4 | +500.9 | +388.1 | +103.5 |
-| `tkv_free_queue` | 14-bit blocks | 4,676 | +1,267.8 | +900.4 | +896.0 | +480.1 |
-| `tkv_free_pending` | 14-bit blocks | 1,666 | +1,257.3 | +881.5 | +799.6 | +423.8 |
+Figures of each unit alone come from the layouts below. `make
+synth-unit-<module>` still synthesizes one unit with the same SDC, but its
+table is no longer kept, because its rows were from older RTL.
 
 Code coverage (`make coverage`, merged over the top-level runs of the eight
 builds of `make test`, on a clean clone of 2369d36) is at or above the bound
