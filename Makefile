@@ -22,7 +22,7 @@ UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 
 all: ci
 
-lint: $(addprefix lint-,$(BUILDS)) lint-header
+lint: $(addprefix lint-,$(BUILDS)) lint-xlate lint-header
 
 # Each register header must compile on its own as C
 CC ?= cc
@@ -35,12 +35,29 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module tkv_top -F $(SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -Werror --top tkv_top -F $(SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 
-elab: $(addprefix elab-,$(BUILDS))
+# Three builds of the translation unit, with the parameters that the
+# testbench's build table gives them
+XLATE_SIM_LIST := rtl/tkv_xlate_sim.f
+XLATE_BUILDS := xl_default xl_small xl_mid
+xlate_params = $(patsubst -G%,%,$(filter -G%,$(shell PYTHONPATH=dv/model $(PYTHON) dv/tb/tkv_xlate_config.py gflags $1)))
+$(foreach build,$(XLATE_BUILDS),$(eval PARAMS_$(build) := $(call xlate_params,$(build))))
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+.PHONY: lint-xlate $(addprefix lint-,$(XLATE_BUILDS)) $(addprefix elab-,$(XLATE_BUILDS))
+
+lint-xlate: $(addprefix lint-,$(XLATE_BUILDS))
+
+$(addprefix lint-,$(XLATE_BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module tkv_xlate_top -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -Werror --top tkv_xlate_top -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-,$(XLATE_BUILDS))
+
+$(addprefix elab-,$(XLATE_BUILDS)): ELAB_ENV = ELAB_TOP=tkv_xlate_top ELAB_LIST=rtl/tkv_xlate_rtl.f
+
+$(addprefix elab-,$(BUILDS) $(XLATE_BUILDS)): elab-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the macro libraries cannot be read"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/elab
-	ELAB_PARAMS="$(PARAMS_$*)" ELAB_RTLIL=$(BUILD_DIR)/elab/$*.il TMPDIR=/tmp \
+	$(ELAB_ENV) ELAB_PARAMS="$(PARAMS_$*)" ELAB_RTLIL=$(BUILD_DIR)/elab/$*.il TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 test: unit top
@@ -48,8 +65,11 @@ test: unit top
 top: top-sim
 	$(MAKE) -C dv targets BUILD_ROOT=$(BUILD_DIR)
 
-top-sim:
+top-sim: top-sim-xlate
 	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
+
+top-sim-xlate:
+	$(MAKE) -C dv test-xlate BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
 
 # Coverage is read from the same top-level runs as make test
 coverage: top-sim
@@ -126,7 +146,7 @@ $(addprefix model-,$(MODELS)): model-%:
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
-.PHONY: ci top top-sim $(addprefix unit-,$(UNIT_NAMES))
+.PHONY: ci top top-sim top-sim-xlate $(addprefix unit-,$(UNIT_NAMES))
 
 unit: $(addprefix unit-,$(UNIT_NAMES))
 

@@ -4,3 +4,11 @@ tkv_xlate_pkg.sv
 tkv_ram.sv
 tkv_fifo.sv
 tkv_rr_arb.sv
+tkv_xlate_front.sv
+tkv_xlate_inval.sv
+tkv_xlate_dir.sv
+tkv_xlate_lookup.sv
+tkv_xlate_miss.sv
+tkv_xlate_rsp.sv
+tkv_xlate_regs.sv
+tkv_xlate_top.sv

@@ -1,7 +1,8 @@
-# Elaboration check of one build of tkv_top (yosys -c syn/elab.tcl)
+# Elaboration check of one build of a top level (yosys -c syn/elab.tcl)
 #
-# Environment: FLOW_HOME, ELAB_PARAMS (NAME=VALUE pairs) and ELAB_RTLIL, the
-# file that receives the elaborated design.
+# Environment: FLOW_HOME, ELAB_PARAMS (NAME=VALUE pairs), ELAB_RTLIL, the
+# file that receives the elaborated design, and optionally ELAB_TOP and
+# ELAB_LIST (tkv_top and rtl/tkv_rtl.f unless set).
 set root [file dirname [file dirname [file normalize [info script]]]]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set rtlil $::env(ELAB_RTLIL)
@@ -19,8 +20,16 @@ set overrides {}
 foreach param $::env(ELAB_PARAMS) {
   lappend overrides -G $param
 }
-yosys read_slang -D SYNTHESIS -F $root/rtl/tkv_rtl.f --top tkv_top {*}$overrides
-yosys hierarchy -check -top tkv_top
+set top tkv_top
+set file_list rtl/tkv_rtl.f
+if {[info exists ::env(ELAB_TOP)]} {
+  set top $::env(ELAB_TOP)
+}
+if {[info exists ::env(ELAB_LIST)]} {
+  set file_list $::env(ELAB_LIST)
+}
+yosys read_slang -D SYNTHESIS -F $root/$file_list --top $top {*}$overrides
+yosys hierarchy -check -top $top
 yosys proc
 
 yosys check -assert
