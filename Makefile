@@ -220,6 +220,26 @@ $(addprefix synth-placed-,$(SYNTH_BUILDS)): synth-placed-%:
 	$(PLACED_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=placed_report \
 	  TKV_REPORT_STAGE=placed
 
+# The translation unit at its default build, before placement and placed
+# with the flow's post-placement timing repair, with the same config and SDC
+XLATE_SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) DESIGN_NAME=tkv_xlate_top \
+  TKV_RTL_LIST=$(CURDIR)/rtl/tkv_xlate_rtl.f VERILOG_TOP_PARAMS= SKIP_REPORT_METRICS=1
+
+.PHONY: synth-xlate synth-placed-xlate
+
+synth-xlate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate NUM_CORES=$(SYNTH_CORES) synth
+	$(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate NUM_CORES=$(SYNTH_CORES) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
+synth-placed-xlate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate_placed NUM_CORES=$(PLACED_CORES) place_repair_timing
+	$(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate_placed NUM_CORES=$(PLACED_CORES) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=placed_report TKV_REPORT_STAGE=placed
+
 # Synthesis and timing of one unit alone, with the same config and SDC. The
 # free map, its queue and its pending buffer run at their order-0 size of the
 # pnr build, and the walker at the deepest summary of the full size.

@@ -15,7 +15,8 @@ export FLOW_VARIANT ?= default
 export WORK_HOME ?= $(TKV_ROOT)/build/synth
 
 # Sources come from the synthesis file list, so the flow sees exactly what elab sees
-TKV_RTL_LIST := $(TKV_ROOT)/rtl/tkv_rtl.f
+# The translation unit's runs set TKV_RTL_LIST to its own list
+TKV_RTL_LIST ?= $(TKV_ROOT)/rtl/tkv_rtl.f
 export VERILOG_FILES = $(addprefix $(TKV_ROOT)/rtl/,$(filter %.sv,$(shell sed 's://.*$$::' $(TKV_RTL_LIST))))
 # TKV_TOP_PARAMS comes from the environment, because a sized literal such as
 # a reserved range has a quote that the flow's sub-makes cannot take from
