@@ -47,7 +47,7 @@ $(foreach build,$(XLATE_BUILDS),$(eval PARAMS_$(build) := $(call xlate_params,$(
 lint-xlate: $(addprefix lint-,$(XLATE_BUILDS))
 
 $(addprefix lint-,$(XLATE_BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall --top-module tkv_xlate_top -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
+	$(VERILATOR) --lint-only -Wall --top-module tkv_xlate_top rtl/tkv_xlate_lint.vlt -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -Werror --top tkv_xlate_top -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 
 elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-,$(XLATE_BUILDS))

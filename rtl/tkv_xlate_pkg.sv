@@ -34,7 +34,6 @@ package tkv_xlate_pkg;
 
   // Widths fixed in every build
   localparam int unsigned TKV_XL_PAGE_W = 20;
-  localparam int unsigned TKV_XL_ENTRY_W = 32;
   localparam int unsigned TKV_XL_AXI_DATA_W = 64;
   localparam int unsigned TKV_XL_AXI_ID_W = 4;
   localparam int unsigned TKV_XL_AXI_LEN_W = 8;
@@ -371,10 +370,8 @@ package tkv_xlate_pkg;
   // Register sizes
   localparam int unsigned TKV_XL_COUNTER_W = 32;
   localparam int unsigned TKV_XL_ERR_LOG_DEPTH = 8;
-  localparam int unsigned TKV_XL_ERR_LEVEL_W = 4;
   localparam int unsigned TKV_XL_ERR_DROPPED_W = 8;
   localparam int unsigned TKV_XL_OUTSTANDING_W = 5;
-  localparam int unsigned TKV_XL_BASE_LO_W = TKV_XL_APB_DATA_W - TKV_XL_BASE_ALIGN_W;
 
   // PARAMS and TLB_PARAMS
   typedef struct packed {

@@ -79,6 +79,41 @@ module tkv_xlate_top
 
   localparam int unsigned SLOTS = NUM_PORTS * RSP_DEPTH;
 
+  // Parameter ranges
+  if (NUM_PORTS < 1 || NUM_PORTS > TKV_XL_NUM_PORTS_MAX) begin : g_bad_num_ports
+    $error("NUM_PORTS must be 1 to %0d", TKV_XL_NUM_PORTS_MAX);
+  end
+  if (TAG_W < 1 || TAG_W > TKV_XL_TAG_W_MAX) begin : g_bad_tag_w
+    $error("TAG_W must be 1 to %0d", TKV_XL_TAG_W_MAX);
+  end
+  if (SEQ_W < TKV_XL_SEQ_W_MIN || SEQ_W > TKV_XL_SEQ_W_MAX) begin : g_bad_seq_w
+    $error("SEQ_W must be %0d to %0d", TKV_XL_SEQ_W_MIN, TKV_XL_SEQ_W_MAX);
+  end
+  if (BLOCK_W < TKV_XL_BLOCK_W_MIN || BLOCK_W > TKV_XL_BLOCK_W_MAX) begin : g_bad_block_w
+    $error("BLOCK_W must be %0d to %0d", TKV_XL_BLOCK_W_MIN, TKV_XL_BLOCK_W_MAX);
+  end
+  if (TLB_SETS < TKV_XL_TLB_SETS_MIN || TLB_SETS > TKV_XL_TLB_SETS_MAX ||
+      (TLB_SETS & (TLB_SETS - 1)) != 0) begin : g_bad_tlb_sets
+    $error(
+        "TLB_SETS must be a power of two from %0d to %0d", TKV_XL_TLB_SETS_MIN, TKV_XL_TLB_SETS_MAX
+    );
+  end
+  if (TLB_WAYS != 2 && TLB_WAYS != TKV_XL_TLB_WAYS_MAX) begin : g_bad_tlb_ways
+    $error("TLB_WAYS must be 2 or %0d", TKV_XL_TLB_WAYS_MAX);
+  end
+  if (NUM_MSHR < TKV_XL_NUM_MSHR_MIN || NUM_MSHR > TKV_XL_NUM_MSHR_MAX) begin : g_bad_num_mshr
+    $error("NUM_MSHR must be %0d to %0d", TKV_XL_NUM_MSHR_MIN, TKV_XL_NUM_MSHR_MAX);
+  end
+  if (RSP_DEPTH < TKV_XL_RSP_DEPTH_MIN || RSP_DEPTH > TKV_XL_RSP_DEPTH_MAX) begin : g_bad_rsp_depth
+    $error("RSP_DEPTH must be %0d to %0d", TKV_XL_RSP_DEPTH_MIN, TKV_XL_RSP_DEPTH_MAX);
+  end
+  if (ADDR_W < TKV_XL_ADDR_W_MIN || ADDR_W > TKV_XL_ADDR_W_MAX) begin : g_bad_addr_w
+    $error("ADDR_W must be %0d to %0d", TKV_XL_ADDR_W_MIN, TKV_XL_ADDR_W_MAX);
+  end
+  if (GEN_W < TKV_XL_GEN_W_MIN || GEN_W > TKV_XL_GEN_W_MAX) begin : g_bad_gen_w
+    $error("GEN_W must be %0d to %0d", TKV_XL_GEN_W_MIN, TKV_XL_GEN_W_MAX);
+  end
+
   // Reset register
   logic rst_n_r;
 
@@ -186,15 +221,13 @@ module tkv_xlate_top
 
   // Lookup pipeline
   tkv_xlate_lookup #(
-      .NUM_PORTS(NUM_PORTS),
-      .SEQ_W    (SEQ_W),
-      .BLOCK_W  (BLOCK_W),
-      .TLB_SETS (TLB_SETS),
-      .TLB_WAYS (TLB_WAYS),
-      .NUM_MSHR (NUM_MSHR),
-      .RSP_DEPTH(RSP_DEPTH),
-      .ADDR_W   (ADDR_W),
-      .GEN_W    (GEN_W)
+      .SEQ_W   (SEQ_W),
+      .BLOCK_W (BLOCK_W),
+      .TLB_SETS(TLB_SETS),
+      .TLB_WAYS(TLB_WAYS),
+      .NUM_MSHR(NUM_MSHR),
+      .ADDR_W  (ADDR_W),
+      .GEN_W   (GEN_W)
   ) u_lookup (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n_r),
@@ -221,8 +254,6 @@ module tkv_xlate_top
       .NUM_PORTS(NUM_PORTS),
       .SEQ_W    (SEQ_W),
       .BLOCK_W  (BLOCK_W),
-      .TLB_SETS (TLB_SETS),
-      .TLB_WAYS (TLB_WAYS),
       .NUM_MSHR (NUM_MSHR),
       .RSP_DEPTH(RSP_DEPTH),
       .ADDR_W   (ADDR_W),
