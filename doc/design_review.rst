@@ -965,3 +965,93 @@ passing test so far.
        A miss in resolve never allocates while an unissued miss waits, so
        at most one MSHR is allocated per cycle.
      - ``test_xlate_x5_pair_while_every_mshr_busy``, not yet run
+
+The rows below come from a review of the unit's RTL against
+``xlate_interface.rst`` and the hazard table of ``xlate_architecture.rst``,
+by a reviewer who had no part in the RTL. The unissued queue and its handling
+in the miss unit were left out, because they are being rewritten. The tests
+named here are in ``dv/tests/test_xlate_review.py`` and were run on the
+``xl_small`` and ``xl_mid`` builds only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X6
+     - The unit is idle and a BAD_ID beat is taken at edge ``r``. A STATUS
+       read whose setup cycle starts at ``r`` returns IDLE 1, although
+       CNT_BUS_ERROR only holds the beat from edge ``r+2``. The interface
+       counts every counter holding its events as part of IDLE. Nothing the
+       unit waits for is busy, and the counter event of that cycle is not
+       yet in the registered event stage that IDLE looks at. Software cannot
+       read the counter in that same cycle, so the counter is exact again by
+       any later read.
+     - Low
+     - None yet. In ``tkv_xlate_regs.sv`` IDLE could also require
+       ``i_events`` to be zero (the ``status_value.idle`` line), or the
+       interface could say that IDLE may lead a BAD_ID count by a cycle.
+     - ``test_xlate_idle_after_bad_id_beat``, a known failure marked
+       expect_fail
+   * - X7
+     - The interface lets a beat name an MSHR whose AR handshake is at the
+       same edge, but the testbench's subordinate picks its beat before it
+       samples AR, so no test ever sent one. The RTL sets the outstanding
+       flag at the AR edge and decodes the registered beat a cycle later, so
+       it takes such a beat, but that path had never run.
+     - Low
+     - No RTL change. The test answers reads at their AR edge, checks a cold
+       miss at exactly 8 cycles with a read latency of 0, and runs 1,500
+       random lookups with invalidations racing those beats.
+     - ``test_xlate_beat_at_its_ar_edge``, passes on both builds
+   * - X8
+     - The drop of a fill at the pick of a directory WRITE that wraps the
+       generation had no test. The ALL, the reserved kind and a wrapping SEQ
+       were covered, but the WRITE's wrap reaches the fill decision through
+       its own term.
+     - Low
+     - No RTL change. The test places the CMD write so that the beat falls
+       from two edges before the WRITE's acceptance to three after, then
+       brings the generation back and looks the pair up again.
+     - ``test_xlate_write_wrap_against_fill``, passes on both builds
+   * - X9
+     - Several assertions restate the logic that drives the signal they
+       check, so they cannot fail in the top level. ``a_take_current_epoch``
+       compares the take's epoch with the register it is wired from.
+       ``a_item_ahead_of_lookups``, ``a_take_only_when_open`` and
+       ``a_no_take_at_item`` check a term of ``lookup_go``.
+       ``a_one_allocation``, ``a_one_alloc``, ``a_resolve_alloc_order`` and
+       ``a_resolve_alloc_wait`` check terms of ``res_alloc``.
+       ``a_command_not_refused``, ``a_command_kind_defined``,
+       ``a_cmd_not_busy``, ``a_cmd_starts_something`` and
+       ``a_cmd_kind_defined`` check terms of the CMD decode.
+       ``a_no_fill_at_clear_all`` checks the same expression that gates the
+       fill, and ``a_pick_set`` compares the set with the same function that
+       made it.
+     - Low
+     - None needed for function. They guard against a wiring change only,
+       and they should not be counted as checks of the rules they name,
+       which rest on the scoreboard tests.
+     - Reasoning only, since no test can make them fail
+   * - X10
+     - Logic that no test can reach: the restore path of ``tkv_rr_arb``
+       (``i_restore`` is tied low in the front end) and the clear sweep of
+       ``tkv_ram`` (``i_clear`` is tied low in the directory and the ways).
+     - Low
+     - None needed. Synthesis removes both, and a line-coverage exclusion
+       should give this reason.
+     - Reasoning only
+   * - X11
+     - No simulation build reaches the top of the parameter ranges: TAG_W 1
+       and 16, SEQ_W 10, BLOCK_W 20, TLB_SETS 256, RSP_DEPTH 16, and the way
+       word of more than 64 bits that uses two RAMs per way. The
+       ``xl_small``, ``xl_mid`` and ``xl_default`` builds stop short of them.
+     - Medium
+     - None yet. A build at those widths in ``dv/tb/tkv_xlate_config.py``
+       would cover them. Verilator ``-Wall`` lint of three builds at the
+       extremes reported no warning, but that is not a test.
+     - Lint only

@@ -1,4 +1,4 @@
-"""Directed tests of the translation unit's review rows X1 to X5."""
+"""Directed tests of the translation unit's review rows."""
 
 from __future__ import annotations
 
@@ -6,8 +6,9 @@ import random
 from typing import Optional
 
 from test_xlate_basic import distinct_set_pairs, spaced_gap, warm
-from tkv_xlate_env import AR_AFTER_ACCEPT, INV_DONE_BOUND, MERGED_AFTER_BEAT, MISS_OVER_READ, XlateEnv, xlate_test
-from tkv_xlate_model import REG_CNT_HIT, REG_CNT_MERGE, REG_CTRL, REG_DIR_GEN, COUNTERS, CmdOp, InvKind, Status, mask
+from tkv_xlate_axi import Beat, PendingRead
+from tkv_xlate_env import AR_AFTER_ACCEPT, INV_DONE_BOUND, MERGED_AFTER_BEAT, MISS_OVER_READ, TrafficMix, XlateEnv, fill_tables, random_traffic, xlate_test
+from tkv_xlate_model import REG_CMD, REG_CNT_BUS_ERROR, REG_CNT_HIT, REG_STATUS, STATUS_IDLE, REG_CNT_MERGE, REG_CTRL, REG_DIR_GEN, COUNTERS, CmdOp, InvKind, Resp, Status, command_word, mask
 
 
 def reads_of(env: XlateEnv, address: int, since: Optional[int] = 0) -> int:
@@ -602,3 +603,170 @@ async def test_xlate_fill_at_the_pick_of_an_all(dut):
             index += 1
     env.measure_misses(older_lookups)
     await env.finish()
+
+
+# Cases found in the review of the RTL against the specification
+
+
+def answer_at_ar_edge(env: XlateEnv, share: float, seed: int) -> None:
+    """Let the subordinate send a read's beat at the edge of its own AR
+    handshake, which the specification allows and the stock subordinate
+    never does, because it picks its beat before it samples AR."""
+    axi = env.axi
+    stock = axi._choose_beat
+    rng = random.Random(seed)
+
+    def choose(cycle: int) -> Optional[Beat]:
+        dut = env.dut
+        if axi.arready and not axi.hold_beats and rng.random() < share:
+            valid = dut.o_axi_arvalid.value
+            if valid.is_resolvable and int(valid):
+                arid = int(dut.o_axi_arid.value)
+                address = int(dut.o_axi_araddr.value)
+                if arid not in axi.reads:
+                    read = PendingRead(arid, address, cycle, cycle, axi.memory.read_pair(address))
+                    return Beat(cycle, arid, read.data, int(Resp.OKAY), 1, read)
+        return stock(cycle)
+
+    axi._choose_beat = choose
+
+
+@xlate_test()
+async def test_xlate_beat_at_its_ar_edge(dut):
+    """Every read answered at the edge of its AR handshake. A cold miss is
+    then valid exactly 8 cycles after acceptance, and random traffic with
+    invalidations racing those beats gets only legal answers."""
+    env = await XlateEnv.create(dut, seed=61, budget=60000)
+    params = env.params
+    s = 2
+    for block in range(64):
+        env.map(s, block, 0x5000 + block)
+    await env.start({s: 64})
+    env.axi.hold_arready(1)
+    answer_at_ar_edge(env, 1.0, 61)
+
+    # Cold misses one at a time, so no older response waits
+    cold = []
+    for pair in range(min(8, params.tlb_sets)):
+        ticket = env.lookup(0, s, 2 * pair + (pair & 1))
+        await env.settle()
+        cold.append(ticket)
+    for ticket in cold:
+        read = ticket.lookup.from_read
+        if read is None or read.r_edge != read.ar_edge:
+            env.fail(f"{ticket.describe()} was not answered by a beat at its AR edge")
+        if ticket.latency != MISS_OVER_READ:
+            env.fail(f"{ticket.describe()} valid {ticket.latency} cycles after acceptance with a read latency of 0, not {MISS_OVER_READ}")
+
+    # Racing traffic, half of the beats at their AR edge
+    env.axi.hold_arready(None)
+    env.axi.config.arready_probability = 0.7
+    env.axi.config.latency = (1, 6)
+    answer_at_ar_edge(env, 0.5, 62)
+    rng = random.Random(61)
+    fill_tables(env, (1, 2, 3), 48, rng)
+    for seq in (1, 3):
+        await env.write_directory(seq, 48)
+    await env.write_directory(s, 48)
+    mix = TrafficMix(lookups=1500, sequences=(1, 2, 3), blocks=48, remap_rate=0.08, pair_inv_rate=0.05, seq_inv_rate=0.02, all_inv_rate=0.01)
+    await random_traffic(env, mix, rng)
+    await env.settle()
+    same_edge = sum(1 for beat in env.axi.history if beat.read is not None and beat.read.ar_cycle == beat.cycle)
+    if same_edge < 100:
+        env.fail(f"only {same_edge} beats fell at their AR edge, so the race was hardly reached")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_write_wrap_against_fill(dut):
+    """The directory WRITE counterpart of the ALL test above: a WRITE of a
+    sequence whose generation is at its top wraps it, and is accepted so
+    that an outstanding read's beat falls at every edge from two before its
+    acceptance to three after. The old data never survives the wrap, so
+    lookups accepted after the WRITE get the new page, also once the
+    generation has come back to the read's value."""
+    env = await XlateEnv.create(dut, seed=63, budget=80000)
+    params = env.params
+    s = 6
+    top = mask(params.gen_w)
+    latency = 12
+    env.axi.hold_arready(1)
+    env.axi.config.latency = (latency, latency)
+    offsets = range(-2, 4)
+    # The data registers keep this entry, so each WRITE below only writes CMD
+    await env.start({s: 2 * len(offsets) + 2})
+    other_port = 1 % params.num_ports
+    older_lookups = []
+    for index, offset in enumerate(offsets):
+        label = f"WRITE with the beat {offset} edges after its acceptance"
+        block = 2 * index + (index & 1)
+        old_page, new_page = 0x50000 + index, 0x60000 + index
+        env.map(s, block, old_page)
+        env.map(s, block ^ 1, 0x70000 + index)
+        while env.model.gen_of(s) != top:
+            await env.wait_inv(env.invalidate(InvKind.SEQ, s))
+
+        address = env.address_of(s, block)
+        since = env.cycle
+        older = env.lookup(0, s, block)
+        await env.until(lambda: reads_of(env, address, since) == 1, 50, "the read of the pair issued")
+        ar = max(cycle for cycle, _, seen in env.axi.ar_log if seen == address)
+        env.map(s, block, new_page)
+        beat = ar + latency
+        accept = beat - offset
+        transfer = await env.regs.access(REG_CMD, write=True, data=command_word(CmdOp.WRITE), at=accept)
+        if transfer.error:
+            env.fail(f"{label}: the CMD write returned PSLVERR")
+        behind = [env.lookup(other_port, s, block), env.lookup(other_port, s, block ^ 1)]
+        await env.wait_command(transfer.cycle)
+        seen_beat = next(b.cycle for b in reversed(env.axi.history) if b.read is not None and b.read.address == address)
+        if seen_beat != beat:
+            env.fail(f"{label}: the beat came at {seen_beat}, not {beat}")
+        if env.model.gen_of(s) != 0:
+            env.fail(f"{label}: the WRITE did not wrap the generation")
+
+        # A fill of generation top that survived the wrap would be hit once the generation is back
+        for _ in range(top):
+            await env.wait_inv(env.invalidate(InvKind.SEQ, s))
+        after = [env.lookup(port, s, block) for port in range(params.num_ports)]
+        await env.settle()
+        for ticket in behind + after:
+            wanted = new_page if ticket.block == block else 0x70000 + index
+            if ticket.status != Status.OK or ticket.page != wanted:
+                env.fail(f"{label}: {ticket.describe()} gave {ticket.status} 0x{ticket.page:x}, not 0x{wanted:x}")
+        if older.page not in (old_page, new_page):
+            env.fail(f"{label}: the lookup before the WRITE gave 0x{older.page:x}")
+        older_lookups.append(older)
+    await env.finish()
+
+
+@xlate_test(expect_fail=True)
+async def test_xlate_idle_after_bad_id_beat(dut):
+    """A BAD_ID beat on an idle unit. STATUS.IDLE includes every counter
+    holding all its events, so a STATUS read whose setup cycle starts at
+    the beat's edge reads IDLE 0, because CNT_BUS_ERROR takes the beat two
+    edges later. Known failure of review row X6: the unit reads IDLE 1
+    there, since nothing it waits for is busy and the counter event is not
+    yet registered."""
+    env = await XlateEnv.create(dut, seed=64, budget=4000)
+    await env.start({1: 16})
+    await env.settle()
+    await env.wait_idle()
+    before = await env.regs.read(REG_CNT_BUS_ERROR)
+
+    # The stray beat is driven in the next testbench cycle
+    await env.cycles(2)
+    env.axi.inject("bad_id")
+    beat = env.cycle + 1
+    status = await env.regs.access(REG_STATUS, at=beat + 2)
+    count = await env.regs.access(REG_CNT_BUS_ERROR)
+    seen = [b.cycle for b in env.axi.history if b.read is None]
+    if seen != [beat]:
+        env.fail(f"the stray beat came at {seen}, not at {beat}")
+    if count.value != before + 1:
+        env.fail(f"CNT_BUS_ERROR reads {count.value} after the beat, not {before + 1}")
+    await env.finish()
+    assert not status.value & STATUS_IDLE, (
+        f"STATUS read with its setup cycle {beat + 1}, right after the beat at edge {beat}, gave IDLE 1 "
+        "while CNT_BUS_ERROR did not yet hold the beat"
+    )
