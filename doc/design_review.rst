@@ -992,11 +992,9 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
        read the counter in that same cycle, so the counter is exact again by
        any later read.
      - Low
-     - None yet. In ``tkv_xlate_regs.sv`` IDLE could also require
-       ``i_events`` to be zero (the ``status_value.idle`` line), or the
-       interface could say that IDLE may lead a BAD_ID count by a cycle.
-     - ``test_xlate_idle_after_bad_id_beat``, a known failure marked
-       expect_fail
+     - IDLE also requires the counter events of the read's own setup cycle
+       to be zero, beside the registered event stage.
+     - ``test_xlate_idle_after_bad_id_beat``
    * - X7
      - The interface lets a beat name an MSHR whose AR handshake is at the
        same edge, but the testbench's subordinate picks its beat before it

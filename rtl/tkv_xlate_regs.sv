@@ -163,7 +163,7 @@ module tkv_xlate_regs
 
   always_comb begin
     status_value             = '0;
-    status_value.idle        = i_idle && (events_r == '0);
+    status_value.idle        = i_idle && (events_r == '0) && (i_events == '0);
     status_value.busy        = i_busy;
     status_value.outstanding = i_outstanding;
 

@@ -740,14 +740,12 @@ async def test_xlate_write_wrap_against_fill(dut):
     await env.finish()
 
 
-@xlate_test(expect_fail=True)
+@xlate_test()
 async def test_xlate_idle_after_bad_id_beat(dut):
     """A BAD_ID beat on an idle unit. STATUS.IDLE includes every counter
     holding all its events, so a STATUS read whose setup cycle starts at
     the beat's edge reads IDLE 0, because CNT_BUS_ERROR takes the beat two
-    edges later. Known failure of review row X6: the unit reads IDLE 1
-    there, since nothing it waits for is busy and the counter event is not
-    yet registered."""
+    edges later (review row X6)."""
     env = await XlateEnv.create(dut, seed=64, budget=4000)
     await env.start({1: 16})
     await env.settle()

@@ -219,7 +219,7 @@ class RegsModel:
         if address == CTRL:
             return self.ctrl
         if address == STATUS:
-            idle = int(side.idle and not self.events_before)
+            idle = int(side.idle and not self.events_before and not side.events.any())
             return idle | side.busy << 1 | side.outstanding << 8
         if address == IRQ_STATUS:
             return self.irq_status
