@@ -38,7 +38,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Three builds of the translation unit, with the parameters that the
 # testbench's build table gives them
 XLATE_SIM_LIST := rtl/tkv_xlate_sim.f
-XLATE_BUILDS := xl_default xl_small xl_mid
+XLATE_BUILDS := xl_default xl_small xl_mid xl_wide
 xlate_params = $(patsubst -G%,%,$(filter -G%,$(shell PYTHONPATH=dv/model $(PYTHON) dv/tb/tkv_xlate_config.py gflags $1)))
 $(foreach build,$(XLATE_BUILDS),$(eval PARAMS_$(build) := $(call xlate_params,$(build))))
 

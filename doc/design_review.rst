@@ -1049,7 +1049,9 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
        word of more than 64 bits that uses two RAMs per way. The
        ``xl_small``, ``xl_mid`` and ``xl_default`` builds stop short of them.
      - Medium
-     - None yet. A build at those widths in ``dv/tb/tkv_xlate_config.py``
-       would cover them. Verilator ``-Wall`` lint of three builds at the
-       extremes reported no warning, but that is not a test.
-     - Lint only
+     - The ``xl_wide`` build runs eleven of the tests at the top of every
+       range (8 ports, TAG_W 16, SEQ_W 10, BLOCK_W 20, 256 sets of 4 ways, 16
+       MSHRs, RSP_DEPTH 16, ADDR_W 48, GEN_W 4), where a way word is 67 bits
+       and takes two RAMs. TAG_W 1 is still only linted, because one port
+       can then hold only two unanswered tags.
+     - ``make -C dv test-xl_wide``, ``make lint-xl_wide``

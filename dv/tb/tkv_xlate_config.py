@@ -64,6 +64,16 @@ BUILDS = {
         tests="test_xlate_registers|test_xlate_reset_values|test_xlate_random_mixed|test_xlate_reset_under_traffic"
         "|test_xlate_first_miss_and_hit",
     ),
+    # The top of every range, where a way word needs two RAMs side by side
+    "xl_wide": XlateBuild(
+        "xl_wide",
+        Params(num_ports=8, tag_w=16, seq_w=10, block_w=20, tlb_sets=256, tlb_ways=4, num_mshr=16, rsp_depth=16, addr_w=48, gen_w=4),
+        random_lookups=1500,
+        reset_rounds=2,
+        tests="test_xlate_registers|test_xlate_reset_values|test_xlate_statuses|test_xlate_random_mixed"
+        "|test_xlate_table_wraps_address_space|test_xlate_fill_keeps_the_way_of_its_pair|test_xlate_x2"
+        "|test_xlate_throughput_all_ports|test_xlate_hit_latency_every_port|test_xlate_reset_under_traffic",
+    ),
 }
 
 
