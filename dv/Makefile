@@ -18,7 +18,7 @@ XLATE_TOP := $(ROOT_DIR)/rtl/tkv_xlate_top.sv
 
 ifeq ($(BUILD),)
 
-.PHONY: test test-model targets sweep sweep-targets coverage coverage-code coverage-plan
+.PHONY: test test-model targets sweep sweep-targets coverage coverage-code coverage-xlate coverage-plan
 .PHONY: $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
 
 # The builds are independent, so make -j runs them side by side
@@ -85,11 +85,15 @@ targets:
 	$(PYTHON) $(DV_DIR)/tb/tkv_results.py $(BUILD_ROOT) $(BUILDS)
 
 # Line and branch coverage of every unit, merged over the last run of each
-# build, and the cover points of the test plan
-coverage: coverage-code coverage-plan
+# build, and the cover points of the test plan. The translation unit's units
+# are merged over its own builds and get a table of their own.
+coverage: coverage-code coverage-xlate coverage-plan
 
 coverage-code:
 	$(PYTHON) $(DV_DIR)/tb/tkv_coverage.py $(BUILD_ROOT) $(BUILDS)
+
+coverage-xlate:
+	$(PYTHON) $(DV_DIR)/tb/tkv_coverage.py --block xlate $(BUILD_ROOT) $(XLATE_BUILDS)
 
 coverage-plan:
 	@test -f $(DV_DIR)/tb/tkv_cover.py || { echo "dv/tb/tkv_cover.py is missing, so the cover points cannot be checked"; exit 1; }
@@ -107,7 +111,7 @@ $(addprefix test-,$(XLATE_BUILDS)): test-%:
 	$(MAKE) --no-print-directory BUILD=$* sim
 
 clean:
-	rm -rf $(BUILD_ROOT)/coverage $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS) $(XLATE_BUILDS))
+	rm -rf $(BUILD_ROOT)/coverage $(BUILD_ROOT)/coverage_xlate $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS) $(XLATE_BUILDS))
 
 else
 

@@ -1,4 +1,4 @@
-"""Line and branch coverage of every RTL unit, merged over the top-level builds."""
+"""Line and branch coverage of every RTL unit, merged over the top-level builds of one block."""
 
 from __future__ import annotations
 
@@ -11,12 +11,29 @@ import sys
 from collections import defaultdict
 from dataclasses import dataclass
 
-from tkv_coverage_list import BRANCH_BOUND, EXCLUSIONS, KNOWN_MISSES, LINE_BOUND, Exclusion
+from tkv_coverage_list import BRANCH_BOUND, EXCLUSIONS, KNOWN_MISSES, LINE_BOUND, NOT_JUDGED, XLATE_EXCLUSIONS, Exclusion
 
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '((?:\x01[^\x02]*\x02[^\x01']*)+)' (\d+)$")
 FIELD = re.compile(r"\x01([^\x02]*)\x02([^\x01]*)")
 KEYS = ("f", "l", "n", "t", "o")
+
+
+@dataclass(frozen=True)
+class Block:
+    # Synthesis file list, which holds every source of the block
+    listing: str
+    # Name prefix of the units judged here. The other sources of the list are
+    # shared with the allocator and judged with its builds.
+    prefix: str
+    exclusions: list
+    out_dir: str
+
+
+BLOCKS = {
+    "allocator": Block("tkv_rtl.f", "", EXCLUSIONS, "coverage"),
+    "xlate": Block("tkv_xlate_rtl.f", "tkv_xlate_", XLATE_EXCLUSIONS, "coverage_xlate"),
+}
 
 
 class CoverageError(Exception):
@@ -143,7 +160,7 @@ def excluded_lines(entry: Exclusion, text: list[str]) -> set[int]:
     return {number for number, line in enumerate(text, 1) if re.search(entry.pattern, line.strip())}
 
 
-def apply_exclusions(points: dict[tuple, Point], root: str, problems: list[str]) -> tuple[list[Point], list[str]]:
+def apply_exclusions(points: dict[tuple, Point], root: str, exclusions: list[Exclusion], problems: list[str]) -> tuple[list[Point], list[str]]:
     sources: dict[str, list[str]] = {}
     for path in {point.path for point in points.values()}:
         with open(os.path.join(root, path), encoding="utf-8") as handle:
@@ -152,13 +169,13 @@ def apply_exclusions(points: dict[tuple, Point], root: str, problems: list[str])
     kept = []
     matched: dict[int, list[Point]] = defaultdict(list)
     masks = {}
-    for index, entry in enumerate(EXCLUSIONS):
+    for index, entry in enumerate(exclusions):
         for path, text in sources.items():
             if fnmatch.fnmatch(path, entry.path):
                 masks[(index, path)] = None if entry.pattern is None else excluded_lines(entry, text)
     for point in points.values():
         hit = None
-        for index, entry in enumerate(EXCLUSIONS):
+        for index, entry in enumerate(exclusions):
             if (index, point.path) not in masks:
                 continue
             mask = masks[(index, point.path)]
@@ -176,7 +193,7 @@ def apply_exclusions(points: dict[tuple, Point], root: str, problems: list[str])
             matched[hit].append(point)
 
     notes = []
-    for index, entry in enumerate(EXCLUSIONS):
+    for index, entry in enumerate(exclusions):
         found = matched[index]
         if not found:
             problems.append(f"exclusion {entry.path} {entry.pattern!r} matches no coverage point, so the RTL has changed under it")
@@ -220,24 +237,31 @@ def merge(root: str, builds: list[str], out_dir: str) -> tuple[str, str]:
     return merged, info
 
 
-def units_of(root: str) -> list[str]:
-    """Sources of the synthesis file list, which holds every unit."""
-    listing = os.path.join(root, "rtl", "tkv_rtl.f")
+def units_of(root: str, block: Block) -> tuple[list[str], list[str]]:
+    """Sources of the block's synthesis file list, split into the units
+    judged here and the shared ones."""
+    listing = os.path.join(root, "rtl", block.listing)
     with open(listing, encoding="utf-8") as handle:
         names = [line.split("//")[0].strip() for line in handle]
-    return [os.path.join("rtl", name) for name in names if name.endswith(".sv")]
+    sources = [os.path.join("rtl", name) for name in names if name.endswith(".sv")]
+    if not sources:
+        raise CoverageError(f"{listing} names no source")
+    judged = [path for path in sources if os.path.basename(path).startswith(block.prefix)]
+    return judged, [path for path in sources if path not in judged]
 
 
-def main(root: str, builds: list[str]) -> int:
-    out_dir = os.path.join(root, "coverage")
+def main(root: str, builds: list[str], block_name: str = "allocator") -> int:
+    block = BLOCKS[block_name]
+    out_dir = os.path.join(root, block.out_dir)
     problems: list[str] = []
     repo = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     try:
+        units, shared = units_of(repo, block)
         merged, info = merge(root, builds, out_dir)
         points = read_points(merged, repo)
         if line_hits(points.values()) != read_info_lines(info, repo):
             raise CoverageError(f"the lines of {info} differ from those of the points in {merged}")
-        kept, notes = apply_exclusions(points, repo, problems)
+        kept, notes = apply_exclusions(points, repo, block.exclusions, problems)
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -248,9 +272,10 @@ def main(root: str, builds: list[str]) -> int:
 
     rows = []
     report = [f"Merged coverage of builds {' '.join(builds)}", ""]
-    for path in units_of(repo):
+    for path in units + shared:
         unit = os.path.splitext(os.path.basename(path))[0]
         unit_points = by_unit.pop(path, [])
+        judged = path in units
         lines = line_hits(unit_points)
         branches = [point for point in unit_points if point.branch]
         figures = {
@@ -260,8 +285,10 @@ def main(root: str, builds: list[str]) -> int:
         if not unit_points:
             with open(os.path.join(repo, path), encoding="utf-8") as handle:
                 package = re.search(r"^package\s", handle.read(), re.MULTILINE)
-            if package is None:
+            if package is None and judged:
                 problems.append(f"{unit} has no coverage point, because no build ran it or it holds continuous assignments only")
+            elif package is None:
+                rows.append(f"{unit:20s} no coverage point, shared and judged with the allocator's builds")
             else:
                 rows.append(f"{unit:20s} package with no statement")
             continue
@@ -269,7 +296,11 @@ def main(root: str, builds: list[str]) -> int:
         for figure, (hit, total, bound) in figures.items():
             value = percent(hit, total)
             listed = KNOWN_MISSES.get((unit, figure))
-            if value >= bound:
+            if not judged:
+                status = "shared"
+            elif unit in NOT_JUDGED:
+                status = "not-judged"
+            elif value >= bound:
                 status = "pass"
                 if listed:
                     status = "listed-pass"
@@ -289,9 +320,14 @@ def main(root: str, builds: list[str]) -> int:
             for point in sorted(missed, key=lambda p: (p.line, p.column)):
                 report.append(f"  {point.line:4d}:{point.column:<3d} {point.kind:6s} {point.comment:9s} {source[point.line - 1].strip()}")
     for path in sorted(by_unit):
-        problems.append(f"{path} has coverage points but is not a unit of rtl/tkv_rtl.f")
+        problems.append(f"{path} has coverage points but is not a source of rtl/{block.listing}")
 
     table = [f"{'unit':20s} {'lines':24s}   branches"] + rows
+    if shared:
+        table.append("Units marked shared are judged by the allocator's coverage and shown here for reference.")
+    for unit, reason in NOT_JUDGED.items():
+        if any(os.path.basename(path) == f"{unit}.sv" for path in units):
+            table.append(f"{unit} is not judged, because {reason}.")
     report = table + ["", "Exclusions"] + notes + [""] + report
     with open(os.path.join(out_dir, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
@@ -303,6 +339,11 @@ def main(root: str, builds: list[str]) -> int:
 
 
 if __name__ == "__main__":
-    if len(sys.argv) < 3:
-        raise SystemExit("usage: tkv_coverage.py BUILD_ROOT BUILD...")
-    sys.exit(main(sys.argv[1], sys.argv[2:]))
+    arguments = sys.argv[1:]
+    block_name = "allocator"
+    if arguments[:1] == ["--block"] and len(arguments) > 1:
+        block_name = arguments[1]
+        arguments = arguments[2:]
+    if len(arguments) < 2 or block_name not in BLOCKS:
+        raise SystemExit(f"usage: tkv_coverage.py [--block {'|'.join(BLOCKS)}] BUILD_ROOT BUILD...")
+    sys.exit(main(arguments[0], arguments[1:], block_name))

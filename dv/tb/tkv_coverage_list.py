@@ -29,18 +29,22 @@ class Exclusion:
 
 # Every exclusion matches by content, so a row follows its code when lines
 # move. A row that matches no point fails the target, to be refreshed.
+MODELS = Exclusion(
+    "rtl/models/*.sv",
+    None,
+    "behavioral models of the ASAP7 register-file macros, which are not part of the design",
+)
+ASSERTIONS = Exclusion(
+    "rtl/*.sv",
+    r"^`ifndef SYNTHESIS",
+    "assertions and the shadow state and functions that only the assertions read",
+    until=r"^`endif",
+)
+
+# Allocator builds
 EXCLUSIONS = [
-    Exclusion(
-        "rtl/models/*.sv",
-        None,
-        "behavioral models of the ASAP7 register-file macros, which are not part of the design",
-    ),
-    Exclusion(
-        "rtl/*.sv",
-        r"^`ifndef SYNTHESIS",
-        "assertions and the shadow state and functions that only the assertions read",
-        until=r"^`endif",
-    ),
+    MODELS,
+    ASSERTIONS,
     Exclusion(
         "rtl/*.sv",
         r"^(end else )?if \(.*\) begin$",
@@ -78,6 +82,41 @@ EXCLUSIONS = [
         never_hit=True,
     ),
 ]
+
+# Translation unit builds
+XLATE_EXCLUSIONS = [
+    MODELS,
+    ASSERTIONS,
+    Exclusion(
+        "rtl/tkv_xlate_inval.sv",
+        r"^function automatic xl_item_e item_of_kind\(",
+        "Verilator 5.052 never counts a case item that returns from a function, although the item runs",
+        until=r"^endfunction",
+        kinds=("case",),
+        never_hit=True,
+    ),
+    Exclusion(
+        "rtl/tkv_xlate_inval.sv",
+        r"^function automatic xl_item_e item_of_cmd\(",
+        "Verilator 5.052 never counts a case item that returns from a function, although the item runs",
+        until=r"^endfunction",
+        kinds=("case",),
+        never_hit=True,
+    ),
+    Exclusion(
+        "rtl/tkv_xlate_inval.sv",
+        r"^default: begin$",
+        "the reset and every arm leave the invalidation state at one of its five named values",
+        kinds=("case",),
+        never_hit=True,
+    ),
+]
+
+# Units whose figures are shown but not judged, each with its reason
+NOT_JUDGED: dict[str, str] = {
+    "tkv_xlate_unissued": "the unissued queue is being rewritten, and xl_default stops in it at test_xlate_random_slow_memory "
+    "(assertion a_push_room), so its points come from a partial run",
+}
 
 # Known misses, by (unit, "lines" or "branches"), each with its reason and
 # the figure measured, such as "the bubble is never started (87.3%)". A listed
