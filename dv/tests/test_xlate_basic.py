@@ -79,6 +79,54 @@ async def warm(env: XlateEnv, seq: int, pairs: list[int]) -> None:
     await env.settle()
 
 
+class SetLru:
+    """Pseudo-LRU state of one TLB set, as the interface states the policy."""
+
+    def __init__(self, ways: int):
+        self.ways = ways
+        # Way not used last with two ways, and with four the pair not used
+        # last and, for each pair, its way not used last
+        self.root = 0
+        self.within = [0, 0]
+        self.held: list[int] = [-1] * ways
+
+    def use(self, way: int) -> None:
+        if self.ways == 2:
+            self.root = 1 - way
+        else:
+            self.root = 1 - way // 2
+            self.within[way // 2] = 1 - way % 2
+
+    def victim(self) -> int:
+        if self.ways == 2:
+            return self.root
+        return 2 * self.root + self.within[self.root]
+
+    def lookup(self, pair: int) -> bool:
+        """True for a hit. A miss fills the lowest invalid way, else the victim."""
+        if pair in self.held:
+            self.use(self.held.index(pair))
+            return True
+        way = self.held.index(-1) if -1 in self.held else self.victim()
+        self.held[way] = pair
+        self.use(way)
+        return False
+
+
+async def lru_step(env: XlateEnv, lru: SetLru, seq: int, pair: int, label: str) -> None:
+    expect_hit = lru.lookup(pair)
+    since = env.cycle
+    ticket = env.lookup(0, seq, 2 * pair + 1)
+    await env.settle()
+    address = env.address_of(seq, 2 * pair)
+    reads = sum(1 for cycle, _, seen in env.axi.ar_log if seen == address and cycle >= since)
+    if ticket.status != Status.OK or ticket.page != 0x8000 + pair:
+        env.fail(f"{label}: {ticket.describe()} gave {ticket.status} 0x{ticket.page:x}")
+    if reads != (0 if expect_hit else 1):
+        state = f"ways {lru.held}, root {lru.root}, pairs {lru.within}"
+        env.fail(f"{label}: pair {pair} made {reads} reads where the policy gives a {'hit' if expect_hit else 'miss'} ({state})")
+
+
 @xlate_test()
 async def test_xlate_reset_values(dut):
     env = await XlateEnv.create(dut, seed=1, budget=4000)
@@ -671,4 +719,85 @@ async def test_xlate_idle_status(dut):
     if kept.taken_cycle is not None:
         env.fail("the stalled consumer took its response")
     env.stall(0, False)
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_pseudo_lru_victims(dut):
+    """TLB_WAYS + 2 pairs of one set, looked up one at a time with a hit
+    between the fills, evict the ways that the pseudo-LRU policy names, in
+    both halves of the four-way tree. Every later lookup hits or reads again
+    as a model of the set predicts."""
+    env = await XlateEnv.create(dut, seed=18, budget=12000)
+    params = env.params
+    seq = 5 & mask(params.seq_w)
+    pairs = [3 + params.tlb_sets * index for index in range(params.tlb_ways + 2)]
+    if len({set_index(params, seq, pair) for pair in pairs}) != 1:
+        env.fail(f"pairs {pairs} of sequence {seq} do not share one set")
+    for pair in pairs:
+        env.map(seq, 2 * pair, 0x4000 + pair)
+        env.map(seq, 2 * pair + 1, 0x8000 + pair)
+    await env.start({seq: 2 * pairs[-1] + 2})
+
+    # Fill every way, hit the first, then two misses that evict
+    lru = SetLru(params.tlb_ways)
+    script = pairs[: params.tlb_ways] + [pairs[0]] + pairs[params.tlb_ways :]
+    for step, pair in enumerate(script):
+        await lru_step(env, lru, seq, pair, f"step {step}")
+
+    # Survivors first, so that no probe evicts one before it is looked up
+    survivors = [pair for pair in pairs if pair in lru.held]
+    evicted = [pair for pair in pairs if pair not in lru.held]
+    for pair in survivors + evicted:
+        await lru_step(env, lru, seq, pair, "probe")
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_register_strobes(dut):
+    """Every RW register that holds fields, written under each of the 16
+    strobe patterns, changes only its strobed bytes. A DIR_CTRL write
+    without byte 0 leaves ENABLE alone, so the WRITE command after it keeps
+    the sequence disabled."""
+    env = await XlateEnv.create(dut, seed=19, budget=20000)
+    params = env.params
+    regs = env.regs
+    rng = random.Random(19)
+    fields = {
+        REG_CTRL: 0x7F1,
+        REG_IRQ_ENABLE: IRQ_MASK,
+        REG_DIR_INDEX: mask(params.seq_w),
+        REG_DIR_BASE_LO: 0xFFFF_FFC0,
+        REG_DIR_BASE_HI: mask(params.addr_w - 32),
+        REG_DIR_CAPACITY: mask(params.block_w + 1),
+        REG_DIR_CTRL: 1,
+        REG_INV_BLOCK: mask(params.block_w),
+    }
+    for address, field in fields.items():
+        value = await regs.read(address)
+        for strobe in range(16):
+            # Every field bit flips, so a byte written without its strobe shows
+            data = (value ^ field) & field | rng.getrandbits(32) & ~field
+            await regs.write(address, data, strobe=strobe)
+            byte_mask = sum(0xFF << 8 * byte for byte in range(4) if strobe >> byte & 1)
+            value = (value & ~byte_mask | data & byte_mask) & field
+            seen = await regs.read(address)
+            if seen != value:
+                env.fail(f"register 0x{address:03x} reads 0x{seen:08x} after a write of 0x{data:08x} with strobe 0x{strobe:x}, not 0x{value:08x}")
+    await regs.write(REG_IRQ_ENABLE, 0)
+    await env.write_ctrl(True)
+
+    # DIR_CTRL without byte 0, then with it
+    seq = 6 & mask(params.seq_w)
+    env.map(seq, 4, 0x1234)
+    for strobe, status in ((0xE, Status.SEQ_OFF), (0x1, Status.OK)):
+        await regs.write(REG_DIR_INDEX, seq)
+        for address, value in write_entry_fields(params, env.base_of(seq), 16, False):
+            await regs.write(address, value)
+        await regs.write(REG_DIR_CTRL, 1, strobe=strobe)
+        await env.command(CmdOp.WRITE)
+        ticket = env.lookup(0, seq, 4)
+        await env.settle()
+        if ticket.status != status:
+            env.fail(f"after a DIR_CTRL write of 1 with strobe 0x{strobe:x} and a WRITE, {ticket.describe()} gave {ticket.status}, not {status}")
     await env.finish()
