@@ -137,6 +137,33 @@ hit. Verilator has no point in a continuous assignment without ``?:``, and no
 expression or toggle coverage is measured, so a unit at 100% can still hold a
 condition that no test exercised.
 
+The translation unit's builds (``xl_default``, ``xl_small``, ``xl_mid`` and
+``xl_xinit``) are compiled the same way, and ``make -C dv coverage-xlate``,
+which ``make coverage`` also runs, merges their four ``coverage.dat`` files
+into a table of its own. It judges every ``tkv_xlate_*`` source of
+``rtl/tkv_xlate_rtl.f`` against the same bounds and fails on the same faults.
+The RAM wrapper, FIFO and arbiter that the unit shares with the allocator are
+shown in that table but judged only with the allocator's builds, where every
+mode of them is used. The unit's own exclusions are the two small functions
+of ``tkv_xlate_inval`` whose ``case`` items return, which Verilator 5.052
+never counts although they run (a scratch module that calls such a function
+shows the items at zero and the same items without ``return`` counted), and
+the default arm of its state machine, which no reset or arm can reach. Both
+are held at zero. A unit can also be listed as not judged, with its reason,
+and a build whose last run failed tests is named under the table, because
+its points then come from a partial run.
+
+Two points were reached only by directed tests written for them. The victim
+in the upper half of the four-way pseudo-LRU tree is taken in
+``test_xlate_pseudo_lru_victims``, which looks up six pairs of one set with a
+hit between the fills and checks every hit and every read against a model of
+the set written from the policy in the interface. The random tests rarely
+evict twice from one set, because their pairs spread over the sets. A
+DIR_CTRL write without strobe bit 0 is made by
+``test_xlate_register_strobes``, which writes every RW field register under
+all sixteen strobe patterns and then shows that such a write leaves the
+sequence disabled through a WRITE command.
+
 Formal proofs
 -------------
 

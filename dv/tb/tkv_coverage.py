@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
 from dataclasses import dataclass
 
@@ -237,6 +238,25 @@ def merge(root: str, builds: list[str], out_dir: str) -> tuple[str, str]:
     return merged, info
 
 
+def failed_runs(root: str, builds: list[str]) -> list[str]:
+    """Builds whose last run failed tests, so that their points come from a
+    partial run. make test fails on them, so here they are only named."""
+    notes = []
+    for build in builds:
+        path = os.path.join(root, f"sim_{build}", "results.xml")
+        if not os.path.exists(path):
+            notes.append(f"build {build} has no results.xml, so its run may not have finished")
+            continue
+        try:
+            cases = list(ElementTree.parse(path).getroot().iter("testcase"))
+        except ElementTree.ParseError as error:
+            raise CoverageError(f"cannot parse {path}: {error}") from error
+        failed = [case.get("name", "?") for case in cases if case.find("failure") is not None or case.find("error") is not None]
+        if failed:
+            notes.append(f"build {build} failed {len(failed)} of {len(cases)} tests ({', '.join(failed)}), so its points come from a partial run")
+    return notes
+
+
 def units_of(root: str, block: Block) -> tuple[list[str], list[str]]:
     """Sources of the block's synthesis file list, split into the units
     judged here and the shared ones."""
@@ -262,6 +282,7 @@ def main(root: str, builds: list[str], block_name: str = "allocator") -> int:
         if line_hits(points.values()) != read_info_lines(info, repo):
             raise CoverageError(f"the lines of {info} differ from those of the points in {merged}")
         kept, notes = apply_exclusions(points, repo, block.exclusions, problems)
+        partial = failed_runs(root, builds)
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -328,6 +349,7 @@ def main(root: str, builds: list[str], block_name: str = "allocator") -> int:
     for unit, reason in NOT_JUDGED.items():
         if any(os.path.basename(path) == f"{unit}.sv" for path in units):
             table.append(f"{unit} is not judged, because {reason}.")
+    table += [f"Note: {note}." for note in partial]
     report = table + ["", "Exclusions"] + notes + [""] + report
     with open(os.path.join(out_dir, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")

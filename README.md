@@ -383,6 +383,13 @@ five minutes, and `doc/xlate_interface.rst` says what they leave out.
 `make -C dv test-xlate` will run the top-level tests, and stops with a
 message while `rtl/tkv_xlate_top.sv` does not exist.
 
+Code coverage of the translation unit (`make -C dv coverage-xlate`, part of
+`make coverage`, merged over the last runs of `xl_default`, `xl_small`,
+`xl_mid` and `xl_xinit` on this commit) is 100% of lines and branches in
+every `tkv_xlate_*` unit after the exclusions in
+`dv/tb/tkv_coverage_list.py`. `tkv_xlate_unissued` is shown but not judged,
+and two of the four runs were partial (see the known issues).
+
 ## Release
 
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 of the allocator
@@ -406,6 +413,15 @@ Each item gives what is missing or missed and why.
   35 top-level tests have never run (`make -C dv test-xlate` stops). The
   reference-count and copy-on-write engine and the page-migration DMA are not
   started.
+- The translation unit's code coverage is judged on partial runs. `xl_default`
+  stops in `test_xlate_random_slow_memory` on the unissued queue's
+  `a_push_room` assertion, so its last four random tests never run, and
+  `tkv_xlate_unissued` is not judged until that queue passes. `xl_xinit`
+  stops in its first cycle on `a_round_robin_bound` of `tkv_xlate_front`,
+  whose check register starts from the random initial state, so none of its
+  five tests runs. Verilator counts no point in a continuous assignment,
+  which holds much of the unit's logic, so 100% leaves those conditions
+  unmeasured.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
   the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
   two attempts. The paths ended at the order-0 free map's busy-soon flag and
