@@ -417,9 +417,10 @@ Each item gives what is missing or missed and why.
   stops in `test_xlate_random_slow_memory` on the unissued queue's
   `a_push_room` assertion, so its last four random tests never run, and
   `tkv_xlate_unissued` is not judged until that queue passes. `xl_xinit`
-  stops in its first cycle on `a_round_robin_bound` of `tkv_xlate_front`,
-  whose check register starts from the random initial state, so none of its
-  five tests runs. Verilator counts no point in a continuous assignment,
+  stops at its first clock edge on `a_round_robin_bound` of
+  `tkv_xlate_front`, so none of its five tests runs. Read from the RTL and
+  not traced, the likely cause is that the assertion's count register and the
+  registered reset both start from the random initial state. Verilator counts no point in a continuous assignment,
   which holds much of the unit's logic, so 100% leaves those conditions
   unmeasured.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
