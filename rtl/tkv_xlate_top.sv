@@ -114,8 +114,15 @@ module tkv_xlate_top
     $error("GEN_W must be %0d to %0d", TKV_XL_GEN_W_MIN, TKV_XL_GEN_W_MAX);
   end
 
-  // Reset register
+  // Reset register. Simulation starts it in reset, so that no check sees the
+  // unknown state before the first edge that samples i_rst_n.
+`ifndef SYNTHESIS
+  /* verilator lint_off PROCASSINIT */
+  logic rst_n_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+`else
   logic rst_n_r;
+`endif
 
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
