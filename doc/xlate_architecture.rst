@@ -353,16 +353,31 @@ Allocation
 At most one MSHR is allocated per cycle, either by the miss in resolve or by
 the unissued queue, never both. While the unissued queue holds a miss, a new
 miss in resolve never allocates, so misses that found every MSHR busy cannot
-be overtaken forever by newer ones. The unissued queue is a circular list of
-response-entry indices in resolve order, with a live bit per slot. Its next
-taker (the first live slot from the head, with its key) is kept in a
-register. In a cycle with a free MSHR and a valid taker, the taker gets the
-lowest free MSHR, and every unissued entry whose key equals the taker's
-attaches to the same MSHR and is counted as merged. The slots of all of them
-die, and the taker register is refreshed in the same cycle from the live
-slots that remain, or loaded with the miss that resolve pushes into an empty
-queue. No unissued miss is therefore left beside a free MSHR at the end of a
-cycle.
+be overtaken forever by newer ones.
+
+The unissued queue orders keys rather than misses. Each key that has
+unissued misses owns one group in a FIFO of NUM_PORTS x RSP_DEPTH groups, in
+the order of its oldest miss, and the group holds the key with the pair
+address and way hint of that oldest miss. Each unissued miss is kept at its
+response entry's slot (port x RSP_DEPTH + entry) with a live bit and the
+index of its group. A miss that resolve leaves unissued joins the live group
+of its key, or opens a new group at the tail. The head group's key is kept in
+the taker register. In a cycle with a free MSHR and a valid taker, the taker
+gets the lowest free MSHR, and every miss of the head group attaches to the
+same MSHR and is counted as merged, less the first. The head group dies, and
+the taker register is refreshed in the same cycle from the group behind it,
+or loaded with the group that resolve opens in that cycle. A push into an
+empty queue loads it as well. No unissued miss is therefore left beside a
+free MSHR at the end of a cycle.
+
+This is exactly the take rule of the specification, because the oldest
+unissued miss is always the oldest miss of the head group, and the misses of
+its key are exactly that group. Groups only ever leave at the head, so the
+FIFO never has holes, and since every live group has at least one live miss
+and there is one slot per response entry, NUM_PORTS x RSP_DEPTH groups always
+suffice. For example, with unissued misses of keys A, B, A, C in that order,
+the groups are A (two misses), B and C. A freed MSHR goes to A with both of
+its misses, one merge, and B becomes the taker.
 
 The free mask that both allocators use includes the MSHR whose beat is
 decoded in this cycle, so an MSHR freed by a beat can be taken again in the
@@ -590,10 +605,15 @@ Resolve    Pair address add of up to 48 bits, about 1.3 ns from registers, in
            parallel with the MSHR pick and the entry write decode
 Broadcast  Registered RID decode, compare with up to 128 entries' MSHR index,
            half select and entry write enable, with its fanout
-Take       Compare of the taker's key with up to 128 unissued keys, then the
-           first remaining live slot from the head and its key into the taker
-           register, about 1.7 ns. This is the tightest path of the plan, and
-           the first place to look if the unit misses 533 MHz
+Take       Compare of up to 128 slots' group index with the head pointer for
+           the attach, and the key of the group behind the head through a
+           one-hot AND-OR mux into the taker register. No search over the
+           slots is left on this path
+Push       Compare of the resolve key with up to 128 group keys, then the
+           one-hot OR of the match into the slot's group index, in parallel
+           with the resolve stage's own work. Neither path has been timed yet,
+           and the push is the first place to look in the miss unit if the
+           unit misses 533 MHz
 =========  =====================================================================
 
 The address add is in resolve rather than in compare so that it never follows
@@ -624,8 +644,9 @@ Generations and enables                    1,280
 Valid and pseudo-LRU bits                  448
 Age matrices                               448
 Port FIFOs                                 512
-MSHRs                                      about 560
-Pipeline, AR queue, unissued queue         about 1,300
+MSHRs                                      about 570
+Unissued queue                             about 4,840
+Pipeline, AR queue, AR and R registers     about 600
 Registers and error log                    about 600
 =========================================  ==========
 

@@ -1,10 +1,11 @@
 // Unissued misses of the translation unit, oldest first
 //
-// Misses that found every MSHR busy wait here in resolve order, one queue
-// position each, with their key, pair address and way hint. The oldest live
-// position is the taker and is kept in a register. In a cycle with a free MSHR
-// the taker takes it, every live position with the taker's key attaches to the
-// same MSHR, and the register is refreshed from the positions that remain.
+// We queue keys, not misses. Each key with unissued misses has one group in a
+// FIFO, ordered by its oldest miss, and every miss is kept at its response
+// entry's slot with the index of its group. A take always takes the head group
+// and attaches all of its misses, which is what the take rule asks for, so no
+// group ever dies inside the FIFO, and since every live group holds at least
+// one of the NUM_PORTS x RSP_DEPTH live misses, SLOTS groups always suffice.
 module tkv_xlate_unissued
   import tkv_xlate_pkg::*;
 #(
@@ -61,103 +62,53 @@ module tkv_xlate_unissued
     return trimmed;
   endfunction
 
-  // Lowest set bit, with a log-depth prefix OR
-  function automatic pos_mask_t first_one(pos_mask_t bits);
-    pos_mask_t below;
-    below = bits;
-    for (int shift = 1; shift < SLOTS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~(below << 1);
-  endfunction
+  // Misses, one per response entry
+  pos_mask_t     slot_live_r;
+  pos_t          slot_group_r      [SLOTS];
 
-  // Positions
-  pos_mask_t     live_r;
-  pos_t          slot_r        [SLOTS];
-  xl_mshr_key_t  key_r         [SLOTS];
-  xl_pair_addr_t addr_r        [SLOTS];
-  logic          hint_valid_r  [SLOTS];
-  xl_way_t       hint_r        [SLOTS];
+  // Groups, a FIFO of keys from head to tail
+  pos_mask_t     group_live_r;
+  xl_mshr_key_t  group_key_r       [SLOTS];
+  xl_pair_addr_t group_addr_r      [SLOTS];
+  logic          group_hint_valid_r[SLOTS];
+  xl_way_t       group_hint_r      [SLOTS];
+  pos_t          head_r;
   pos_t          tail_r;
 
-  // Taker register
+  // Taker register, the head group's key
   logic          taker_valid_r;
-  pos_t          taker_pos_r;
   xl_mshr_key_t  taker_key_r;
 
-  // Push from resolve
-  logic          push;
-  pos_t          push_slot;
-  xl_mshr_key_t  push_key;
+  // Decodes of the registered pointers
+  pos_mask_t     head_onehot;
+  pos_mask_t     after_head_onehot;
+  pos_t          after_head;
 
-  assign push = i_resolve.valid && (i_resolve.kind == XL_RES_UNISSUED);
-  assign push_slot = pos_t'(int'(i_resolve.port) * RSP_DEPTH + int'(i_resolve.entry));
-  assign push_key = trim_key(i_resolve.key);
+  assign after_head = pos_next(head_r);
+
+  for (genvar pos = 0; pos < SLOTS; pos++) begin : g_pointer_decode
+    assign head_onehot[pos]       = (head_r == pos_t'(pos));
+    assign after_head_onehot[pos] = (after_head == pos_t'(pos));
+  end
 
   // Take
-  // The compare, the remaining mask, the search from the head and the key mux
-  // into the taker register are the longest path of the unit. Both halves of
-  // the circular search run in parallel and the muxes are one-hot AND-OR
-  // trees, so nothing here depends on a position index.
-  logic         take;
-  pos_mask_t    taken;
-  pos_mask_t    remaining;
-  pos_mask_t    after_head;
-  pos_mask_t    upper;
-  pos_mask_t    lower;
-  pos_mask_t    next_onehot;
-  logic         next_valid;
-  pos_t         next_pos;
-  xl_mshr_key_t next_key;
+  // The head group goes to the MSHR and the group behind it becomes the next
+  // taker, so the take is a compare of group indices and one registered
+  // pointer mux, with no search over the slots.
+  logic      take;
+  pos_mask_t attach;
+  logic      next_valid;
 
   assign take = taker_valid_r && i_mshr_ready;
+  assign next_valid = |(group_live_r & after_head_onehot);
 
-  always_comb begin
-    for (int pos = 0; pos < SLOTS; pos++) begin
-      taken[pos]      = take && live_r[pos] && (key_r[pos] == taker_key_r);
-      after_head[pos] = (pos_t'(pos) > taker_pos_r);
-    end
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_attach
+    assign attach[slot] = take && slot_live_r[slot] && (slot_group_r[slot] == head_r);
   end
 
-  assign remaining = live_r & ~taken;
-  assign upper = remaining & after_head;
-  assign lower = remaining & ~after_head;
-  assign next_onehot = (upper != '0) ? first_one(upper) : first_one(lower);
-  assign next_valid = (remaining != '0);
-
-  // One-hot muxes and the slot decode, as generate loops so that no
-  // procedural loop runs over positions times bits
-  for (genvar bit_index = 0; bit_index < POS_W; bit_index++) begin : g_next_pos
-    pos_mask_t column;
-
-    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
-      localparam pos_t POS = pos_t'(pos);
-      assign column[pos] = POS[bit_index];
-    end
-
-    assign next_pos[bit_index] = |(next_onehot & column);
-  end
-
-  for (genvar bit_index = 0; bit_index < $bits(xl_mshr_key_t); bit_index++) begin : g_next_key
-    pos_mask_t column;
-
-    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
-      assign column[pos] = key_r[pos][bit_index];
-    end
-
-    assign next_key[bit_index] = |(next_onehot & column);
-  end
-
-  // Attach in slot order
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_attach_port
     for (genvar entry = 0; entry < RSP_DEPTH; entry++) begin : g_attach_entry
-      pos_mask_t column;
-
-      for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
-        assign column[pos] = (slot_r[pos] == pos_t'(port * RSP_DEPTH + entry));
-      end
-
-      assign o_attach[port][entry] = |(taken & column);
+      assign o_attach[port][entry] = attach[port*RSP_DEPTH+entry];
     end
   end
 
@@ -166,7 +117,7 @@ module tkv_xlate_unissued
     merges_t sums[2*TREE_LEAVES];
     for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
       if (leaf < SLOTS) begin
-        sums[TREE_LEAVES+leaf] = merges_t'(taken[leaf] && (pos_t'(leaf) != taker_pos_r));
+        sums[TREE_LEAVES+leaf] = merges_t'(attach[leaf]);
       end else begin
         sums[TREE_LEAVES+leaf] = '0;
       end
@@ -174,85 +125,195 @@ module tkv_xlate_unissued
     for (int node = TREE_LEAVES - 1; node >= 1; node--) begin
       sums[node] = sums[2*node] + sums[2*node+1];
     end
-    o_take_merges = sums[1];
+    o_take_merges = sums[1] - merges_t'(take);
+  end
+
+  // Push from resolve
+  // A miss joins the live group of its key, or opens a group at the tail. The
+  // head group is left out of the match in a take cycle because it dies at
+  // this edge, although resolve has already attached such a miss to the take.
+  logic         push;
+  pos_t         push_slot;
+  xl_mshr_key_t push_key;
+  pos_mask_t    push_slot_onehot;
+  pos_mask_t    push_match;
+  pos_t         push_match_pos;
+  logic         push_join;
+  logic         push_open;
+  pos_t         push_group;
+
+  assign push = i_resolve.valid && (i_resolve.kind == XL_RES_UNISSUED);
+  assign push_slot = pos_t'(int'(i_resolve.port) * RSP_DEPTH + int'(i_resolve.entry));
+  assign push_key = trim_key(i_resolve.key);
+
+  for (genvar pos = 0; pos < SLOTS; pos++) begin : g_push_match
+    assign push_slot_onehot[pos] = push && (push_slot == pos_t'(pos));
+    assign push_match[pos] = group_live_r[pos] && !(take && head_onehot[pos])
+        && (group_key_r[pos] == push_key);
+  end
+
+  // Group index of the match, as an OR over the one-hot match
+  for (genvar bit_index = 0; bit_index < POS_W; bit_index++) begin : g_match_pos
+    pos_mask_t column;
+
+    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
+      localparam pos_t POS = pos_t'(pos);
+      assign column[pos] = POS[bit_index];
+    end
+
+    assign push_match_pos[bit_index] = |(push_match & column);
+  end
+
+  assign push_join  = push && (push_match != '0);
+  assign push_open  = push && (push_match == '0);
+  assign push_group = push_join ? push_match_pos : tail_r;
+
+  // Key of the group behind the head, one-hot AND-OR
+  xl_mshr_key_t after_head_key;
+
+  for (genvar bit_index = 0; bit_index < $bits(xl_mshr_key_t); bit_index++) begin : g_after_key
+    pos_mask_t column;
+
+    for (genvar pos = 0; pos < SLOTS; pos++) begin : g_column
+      assign column[pos] = group_key_r[pos][bit_index];
+    end
+
+    assign after_head_key[bit_index] = |(after_head_onehot & column);
   end
 
   // Queue state
+  pos_mask_t group_open_onehot;
+
+  for (genvar pos = 0; pos < SLOTS; pos++) begin : g_open
+    assign group_open_onehot[pos] = push_open && (tail_r == pos_t'(pos));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r        <= '0;
+      slot_live_r   <= '0;
+      group_live_r  <= '0;
+      head_r        <= '0;
       tail_r        <= '0;
       taker_valid_r <= 1'b0;
-      taker_pos_r   <= '0;
     end else begin
-      live_r <= remaining;
-      if (push) begin
-        live_r[tail_r] <= 1'b1;
-        tail_r         <= pos_next(tail_r);
+      slot_live_r  <= (slot_live_r & ~attach) | push_slot_onehot;
+      group_live_r <= (group_live_r & ~(take ? head_onehot : '0)) | group_open_onehot;
+      if (take) begin
+        head_r <= after_head;
+      end
+      if (push_open) begin
+        tail_r <= pos_next(tail_r);
       end
 
-      if (!taker_valid_r || (take && !next_valid)) begin
-        taker_valid_r <= push;
-        taker_pos_r   <= tail_r;
-      end else if (take) begin
-        taker_pos_r <= next_pos;
+      if (take) begin
+        taker_valid_r <= next_valid || push_open;
+      end else if (push_open) begin
+        taker_valid_r <= 1'b1;
       end
     end
   end
 
+  // A group opened in a take cycle that empties the queue sits right behind
+  // the old head, which is where the taker looks next.
   always_ff @(posedge i_clk) begin
-    if (!taker_valid_r || (take && !next_valid)) begin
+    if (take) begin
+      taker_key_r <= next_valid ? after_head_key : push_key;
+    end else if (!taker_valid_r) begin
       taker_key_r <= push_key;
-    end else if (take) begin
-      taker_key_r <= next_key;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      slot_r[tail_r]       <= push_slot;
-      key_r[tail_r]        <= push_key;
-      addr_r[tail_r]       <= xl_pair_addr_t'(i_resolve.addr[PAIR_ADDR_W-1:0]);
-      hint_valid_r[tail_r] <= i_resolve.hint_valid;
-      hint_r[tail_r]       <= i_resolve.hint;
+      slot_group_r[push_slot] <= push_group;
+    end
+
+    if (push_open) begin
+      group_key_r[tail_r]        <= push_key;
+      group_addr_r[tail_r]       <= xl_pair_addr_t'(i_resolve.addr[PAIR_ADDR_W-1:0]);
+      group_hint_valid_r[tail_r] <= i_resolve.hint_valid;
+      group_hint_r[tail_r]       <= i_resolve.hint;
     end
   end
 
   assign o_valid      = taker_valid_r;
   assign o_take       = take;
   assign o_key        = taker_key_r;
-  assign o_addr       = addr_r[taker_pos_r];
-  assign o_hint_valid = hint_valid_r[taker_pos_r];
-  assign o_hint       = hint_r[taker_pos_r];
+  assign o_addr       = group_addr_r[head_r];
+  assign o_hint_valid = group_hint_valid_r[head_r];
+  assign o_hint       = group_hint_r[head_r];
 
 `ifndef SYNTHESIS
-  a_taker_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) taker_valid_r == (live_r != '0))
-  else $error("taker register out of step with the live positions");
+  pos_mask_t slot_group_live;
+  pos_mask_t group_has_slot;
+  pos_mask_t head_to_tail;
+  logic      group_keys_unique;
 
-  a_taker_oldest :
+  always_comb begin
+    group_has_slot = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_group_live[slot] = group_live_r[slot_group_r[slot]];
+      if (slot_live_r[slot]) begin
+        group_has_slot[slot_group_r[slot]] = 1'b1;
+      end
+    end
+
+    for (int pos = 0; pos < SLOTS; pos++) begin
+      if (head_r < tail_r) begin
+        head_to_tail[pos] = (pos_t'(pos) >= head_r) && (pos_t'(pos) < tail_r);
+      end else if (head_r > tail_r) begin
+        head_to_tail[pos] = (pos_t'(pos) >= head_r) || (pos_t'(pos) < tail_r);
+      end else begin
+        head_to_tail[pos] = taker_valid_r;
+      end
+    end
+
+    group_keys_unique = 1'b1;
+    for (int first = 0; first < SLOTS; first++) begin
+      for (int second = first + 1; second < SLOTS; second++) begin
+        if (group_live_r[first] && group_live_r[second]
+            && (group_key_r[first] == group_key_r[second])) begin
+          group_keys_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_taker_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taker_valid_r == (slot_live_r != '0))
+  else $error("taker register out of step with the live misses");
+
+  a_taker_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      taker_valid_r |-> live_r[taker_pos_r] && (key_r[taker_pos_r] == taker_key_r))
-  else $error("taker register does not hold a live position and its key");
+      taker_valid_r |-> group_live_r[head_r] && (group_key_r[head_r] == taker_key_r))
+  else $error("taker register does not hold the head group and its key");
+
+  a_groups_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_live_r == head_to_tail)
+  else $error("live groups do not run from the head to the tail");
+
+  a_slot_in_live_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_live_r & ~slot_group_live) == '0)
+  else $error("unissued miss in a group that is not live");
+
+  a_group_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_has_slot == group_live_r)
+  else $error("live group with no unissued miss");
+
+  a_group_keys_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_keys_unique)
+  else $error("two live groups hold one key");
 
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !remaining[tail_r])
-  else $error("unissued miss pushed over a live position");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_open |-> !group_live_r[tail_r])
+  else $error("group opened over a live group");
 
   a_push_not_taker_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push && take) |-> (push_key != taker_key_r))
   else $error("miss of the taker's key left unissued in the take cycle");
 
-  pos_mask_t same_slot;
-
-  always_comb begin
-    for (int pos = 0; pos < SLOTS; pos++) begin
-      same_slot[pos] = (slot_r[pos] == push_slot);
-    end
-  end
-
   a_push_entry_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> ((live_r & same_slot) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !slot_live_r[push_slot])
   else $error("unissued miss pushed for an entry that is already unissued");
 `endif
 

@@ -840,3 +840,126 @@ async def test_random_light(dut):
         dut, 23, 8000, seqs=list(range(4)), pairs=list(range(64)), miss_rate=0.2, item_rate=0.02, fault_rate=0.02, arready_rate=0.95
     )
     require(bench, ["resolve_alloc", "fill", "ar"])
+
+
+class Unissued:
+    """The take rule applied by the test itself to what it pushed: a take goes
+    to the key of the oldest miss still unissued, and every unissued miss of
+    that key attaches to it."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.pending = []  # (slot, key), oldest first
+        self.pushed = []
+        self.takes = []
+        self.most = 0
+
+    async def step(self, lookup=None, beat=None):
+        bench = self.bench
+        seen = await bench.step(lookup=lookup, beat=beat)
+        where = f"cycle {bench.cycle}"
+        taker = unpack(TAKER, seen["o_taker"])
+        if self.pending and seen["o_mshr_free"]:
+            assert taker["valid"], f"{where}: {len(self.pending)} misses unissued beside a free MSHR"
+        if taker["valid"]:
+            assert self.pending, f"{where}: take with no miss unissued"
+            key = self.pending[0][1]
+            attached = [slot for slot, other in self.pending if other == key]
+            assert taker["key"] == key_word(key), f"{where}: take of {unpack(KEY, taker['key'])}, oldest unissued is {key}"
+            assert seen["o_attach"] == sum(1 << slot for slot in attached), f"{where}: attach {seen['o_attach']:#x}, want slots {attached}"
+            assert seen["o_take_merges"] == len(attached) - 1
+            self.pending = [(slot, other) for slot, other in self.pending if other != key]
+            self.takes.append((key, attached))
+        else:
+            assert seen["o_attach"] == 0
+        if lookup is not None:
+            slot, key, _ = lookup
+            assert bench.entries[slot] == "unissued", f"{where}: miss at slot {slot} was not left unissued"
+            self.pending.append((slot, key))
+            self.pushed.append((slot, key))
+        self.most = max(self.most, len(self.pending))
+        return seen
+
+    async def answer(self, largest=False):
+        """Return the beat of the oldest outstanding read, or of the one with
+        the most waiting entries, then let the read of the MSHR's new occupant
+        reach AR."""
+        bench = self.bench
+
+        def waiting(read):
+            return sum(1 for state in bench.entries if state == ("wait", read.arid))
+
+        reads = sorted(bench.live_reads.values(), key=lambda read: read.ar_edge)
+        read = max(reads, key=waiting) if largest else reads[0]
+        await self.step(beat=Beat(read.arid, random_data(bench.rng), OKAY, 1))
+        for _ in range(3):
+            await self.step()
+
+    async def fill(self, fresh):
+        """A miss in every free entry, in a shuffled order, with one key on every second miss."""
+        bench = self.bench
+        shared = next(fresh)
+        free = [slot for slot, state in enumerate(bench.entries) if state == "free"]
+        bench.rng.shuffle(free)
+        for index, slot in enumerate(free):
+            key = shared if index % 2 == 0 else next(fresh)
+            await self.step(lookup=(slot, key, (index % 2, index % 4)))
+        waiting = sum(1 for state in bench.entries if isinstance(state, tuple))
+        assert len(self.pending) == SLOTS - waiting
+        return shared
+
+
+@cocotb.test()
+async def test_unissued_every_slot_with_merges(dut):
+    """Every MSHR busy and every other response entry unissued, with one key
+    on every second miss, so that its take leaves holes between the misses
+    behind it. The entries freed by each beat are refilled the same way, and
+    the beats go to the reads with the most waiting entries, so that many
+    more misses pass through the queue than it has slots while it stays
+    nearly full. Every miss is attached exactly once, by a take of its own
+    key, and every take goes to the oldest miss still unissued."""
+    assert SLOTS > NUM_MSHR
+    bench = Bench(dut, 5)
+    await bench.start()
+    queue = Unissued(bench)
+    fresh = iter((1 + index // 100, index % 100, 0) for index in range(100000))
+    room = SLOTS - NUM_MSHR
+
+    # Every MSHR holds a read, and every other entry is unissued
+    for m in range(NUM_MSHR):
+        await bench.step(lookup=(m, next(fresh), (0, 0)))
+    for _ in range(3):
+        await queue.step()
+    assert len(bench.live_reads) == NUM_MSHR
+    shared = await queue.fill(fresh)
+    assert len(queue.pending) == room
+
+    # Worked by hand: the shared key goes first with every second miss, then
+    # the first of the others on its own
+    await queue.answer()
+    assert queue.takes[0] == (shared, [slot for slot, _ in queue.pushed[0::2]])
+    assert queue.takes[0][1] == [slot for slot, key in queue.pushed if key == shared]
+    await queue.answer()
+    assert queue.takes[1] == (queue.pushed[1][1], [queue.pushed[1][0]])
+
+    # Refill after every beat
+    while len(queue.pushed) < 6 * SLOTS:
+        await queue.answer(largest=True)
+        await queue.fill(fresh)
+
+    # Drain
+    for _ in range(4 * SLOTS):
+        if not bench.live_reads:
+            break
+        await queue.answer()
+    for _ in range(4):
+        await queue.step()
+    assert not bench.live_reads and not queue.pending and not bench.model.unissued
+    assert int(dut.o_unissued.value) == 0 and int(dut.o_mshr_busy.value) == 0
+
+    # Nothing lost, nothing attached twice
+    attached = sorted((slot, key) for key, slots in queue.takes for slot in slots)
+    assert attached == sorted(queue.pushed), f"{len(queue.pushed)} pushed, {len(attached)} attached"
+    assert {slot for slot, _ in queue.pushed} == set(range(SLOTS)), "some entry was never unissued"
+    assert queue.most == room
+    dut._log.info("%d misses through the queue in %d takes", len(queue.pushed), len(queue.takes))
