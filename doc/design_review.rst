@@ -1055,3 +1055,19 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
        and takes two RAMs. TAG_W 1 is still only linted, because one port
        can then hold only two unanswered tags.
      - ``make -C dv test-xl_wide``, ``make lint-xl_wide``
+   * - X12
+     - The unissued queue kept one position per miss in resolve order. The
+       misses that attach at a take die wherever they sit, so dead positions
+       stayed between live ones until the head passed them, and the span
+       from head to tail could outgrow the NUM_PORTS x RSP_DEPTH positions
+       while fewer misses were live. Default build, reads of 50 to 200
+       cycles and rare ARREADY: a miss was pushed over a live position after
+       about 470 cycles.
+     - High
+     - The queue holds one group per key in order of its oldest miss, and
+       each miss sits at its own slot with the index of its group. A take
+       removes the head group whole, so groups leave only at the head, and
+       every live group has a live miss, so one place per response entry
+       is always enough.
+     - ``test_xlate_random_slow_memory`` on ``xl_default`` (seed 43), and
+       ``test_unissued_every_slot_with_merges`` in ``dv/unit/xlate_miss``
