@@ -878,11 +878,11 @@ Translation unit
 
 The plan of the translation unit was reviewed before any of its RTL was
 written, by reviewers who had no part in it and read only the requirements and
-the plan. Rows X1 to X5 are their findings. Each fix is described in
-``xlate_architecture.rst``. The directed tests named below are the
-translation unit's tests in ``dv/tests/test_xlate_review.py``. None of them
-has run yet, because the unit's RTL is not written, so no row is covered by a
-passing test so far.
+the plan. Rows X1 to X5 are their findings, and each fix is described in
+``xlate_architecture.rst``. Rows X6 on were found once the RTL ran, by a
+review of the RTL against the interface and by the top-level tests. The
+directed tests named below are in ``dv/tests/test_xlate_*.py`` and run in
+``make test`` on the translation unit's builds.
 
 .. list-table::
    :header-rows: 1
@@ -910,7 +910,7 @@ passing test so far.
        an MSHR frees at its beat and no answer waits for space. There is no
        shared park buffer.
      - ``test_xlate_x1_slow_consumer_beside_fast_ports`` and
-       ``test_xlate_x1_lone_port_stall``, not yet run
+       ``test_xlate_x1_lone_port_stall``
    * - X2
      - Blocks 2i and 2i+1 accepted on consecutive cycles. L1 allocated MSHR
        M1 in resolve while L2 was in compare and saw no MSHR, so L2
@@ -924,7 +924,7 @@ passing test so far.
        that held its pair when the miss looked. At most one non-stale MSHR
        and one valid way of the current generation per pair.
      - ``test_xlate_x2_two_misses_to_one_pair`` and
-       ``test_xlate_x2_fill_meets_lookup``, not yet run
+       ``test_xlate_x2_fill_meets_lookup``
    * - X3
      - GEN_W 2, generation 3, every MSHR busy, lookup U of (s, 10) unissued
        with key generation 3. A sequence invalidation wraps the generation
@@ -940,7 +940,7 @@ passing test so far.
        invalidation is not done while a lookup picked before it is
        outstanding, so the generation cannot come back to U's value before
        U's read has answered and dropped its fill.
-     - ``test_xlate_x3_generation_wrap_with_unissued_miss``, not yet run
+     - ``test_xlate_x3_generation_wrap_with_unissued_miss``
    * - X4
      - CTRL.ENABLE is cleared to reprogram the directory while accepted
        lookups sit in the input FIFOs. A directory write is an invalidation
@@ -952,7 +952,7 @@ passing test so far.
        command is picked ahead of every lookup. Lookups still in their FIFOs
        are of the new epoch and are not waited for, so an invalidation
        completes while the FIFOs are held.
-     - ``test_xlate_x4_enable_cleared_with_full_fifos``, not yet run
+     - ``test_xlate_x4_enable_cleared_with_full_fifos``
    * - X5
      - Every MSHR busy, blocks 20 and 21 of s on consecutive cycles, both in
        one pair. L1 goes unissued in resolve while L2 compares. Next cycle
@@ -964,7 +964,7 @@ passing test so far.
        queue's taker allocates in the same cycle, so L2 attaches to MSHR 3.
        A miss in resolve never allocates while an unissued miss waits, so
        at most one MSHR is allocated per cycle.
-     - ``test_xlate_x5_pair_while_every_mshr_busy``, not yet run
+     - ``test_xlate_x5_pair_while_every_mshr_busy``
 
 The rows below come from a review of the unit's RTL against
 ``xlate_interface.rst`` and the hazard table of ``xlate_architecture.rst``,
