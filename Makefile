@@ -22,7 +22,7 @@ UNIT_DIRS := $(sort $(wildcard dv/unit/*/))
 
 all: ci
 
-lint: $(addprefix lint-,$(BUILDS)) lint-header
+lint: $(addprefix lint-,$(BUILDS)) lint-xlate lint-header
 
 # Each register header must compile on its own as C
 CC ?= cc
@@ -35,12 +35,29 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module tkv_top -F $(SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -Werror --top tkv_top -F $(SIM_LIST) $(addprefix -G,$(PARAMS_$*))
 
-elab: $(addprefix elab-,$(BUILDS))
+# Three builds of the translation unit, with the parameters that the
+# testbench's build table gives them
+XLATE_SIM_LIST := rtl/tkv_xlate_sim.f
+XLATE_BUILDS := xl_default xl_small xl_mid xl_wide
+xlate_params = $(patsubst -G%,%,$(filter -G%,$(shell PYTHONPATH=dv/model $(PYTHON) dv/tb/tkv_xlate_config.py gflags $1)))
+$(foreach build,$(XLATE_BUILDS),$(eval PARAMS_$(build) := $(call xlate_params,$(build))))
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+.PHONY: lint-xlate $(addprefix lint-,$(XLATE_BUILDS)) $(addprefix elab-,$(XLATE_BUILDS))
+
+lint-xlate: $(addprefix lint-,$(XLATE_BUILDS))
+
+$(addprefix lint-,$(XLATE_BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module tkv_xlate_top rtl/tkv_xlate_lint.vlt -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -Werror --top tkv_xlate_top -F $(XLATE_SIM_LIST) $(addprefix -G,$(PARAMS_$*))
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-,$(XLATE_BUILDS))
+
+$(addprefix elab-,$(XLATE_BUILDS)): ELAB_ENV = ELAB_TOP=tkv_xlate_top ELAB_LIST=rtl/tkv_xlate_rtl.f
+
+$(addprefix elab-,$(BUILDS) $(XLATE_BUILDS)): elab-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the macro libraries cannot be read"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/elab
-	ELAB_PARAMS="$(PARAMS_$*)" ELAB_RTLIL=$(BUILD_DIR)/elab/$*.il TMPDIR=/tmp \
+	$(ELAB_ENV) ELAB_PARAMS="$(PARAMS_$*)" ELAB_RTLIL=$(BUILD_DIR)/elab/$*.il TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
 test: unit top
@@ -48,8 +65,11 @@ test: unit top
 top: top-sim
 	$(MAKE) -C dv targets BUILD_ROOT=$(BUILD_DIR)
 
-top-sim:
+top-sim: top-sim-xlate
 	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
+
+top-sim-xlate:
+	$(MAKE) -C dv test-xlate BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
 
 # Coverage is read from the same top-level runs as make test
 coverage: top-sim
@@ -126,7 +146,7 @@ $(addprefix model-,$(MODELS)): model-%:
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
-.PHONY: ci top top-sim $(addprefix unit-,$(UNIT_NAMES))
+.PHONY: ci top top-sim top-sim-xlate $(addprefix unit-,$(UNIT_NAMES))
 
 unit: $(addprefix unit-,$(UNIT_NAMES))
 
@@ -199,6 +219,26 @@ $(addprefix synth-placed-,$(SYNTH_BUILDS)): synth-placed-%:
 	TMPDIR=/tmp $(PLACED_FLOW) place_repair_timing
 	$(PLACED_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=placed_report \
 	  TKV_REPORT_STAGE=placed
+
+# The translation unit at its default build, before placement and placed
+# with the flow's post-placement timing repair, with the same config and SDC
+XLATE_SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) DESIGN_NAME=tkv_xlate_top \
+  TKV_RTL_LIST=$(CURDIR)/rtl/tkv_xlate_rtl.f VERILOG_TOP_PARAMS= SKIP_REPORT_METRICS=1
+
+.PHONY: synth-xlate synth-placed-xlate
+
+synth-xlate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate NUM_CORES=$(SYNTH_CORES) synth
+	$(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate NUM_CORES=$(SYNTH_CORES) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=synth_report
+
+synth-placed-xlate:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so the OpenROAD flow cannot run"; exit 1; }
+	TMPDIR=/tmp $(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate_placed NUM_CORES=$(PLACED_CORES) place_repair_timing
+	$(XLATE_SYNTH_FLOW) FLOW_VARIANT=xlate_placed NUM_CORES=$(PLACED_CORES) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=placed_report TKV_REPORT_STAGE=placed
 
 # Synthesis and timing of one unit alone, with the same config and SDC. The
 # free map, its queue and its pending buffer run at their order-0 size of the

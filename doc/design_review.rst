@@ -878,11 +878,11 @@ Translation unit
 
 The plan of the translation unit was reviewed before any of its RTL was
 written, by reviewers who had no part in it and read only the requirements and
-the plan. Rows X1 to X5 are their findings. Each fix is described in
-``xlate_architecture.rst``. The directed tests named below are the
-translation unit's tests in ``dv/tests/test_xlate_review.py``. None of them
-has run yet, because the unit's RTL is not written, so no row is covered by a
-passing test so far.
+the plan. Rows X1 to X5 are their findings, and each fix is described in
+``xlate_architecture.rst``. Rows X6 on were found once the RTL ran, by a
+review of the RTL against the interface and by the top-level tests. The
+directed tests named below are in ``dv/tests/test_xlate_*.py`` and run in
+``make test`` on the translation unit's builds.
 
 .. list-table::
    :header-rows: 1
@@ -910,7 +910,7 @@ passing test so far.
        an MSHR frees at its beat and no answer waits for space. There is no
        shared park buffer.
      - ``test_xlate_x1_slow_consumer_beside_fast_ports`` and
-       ``test_xlate_x1_lone_port_stall``, not yet run
+       ``test_xlate_x1_lone_port_stall``
    * - X2
      - Blocks 2i and 2i+1 accepted on consecutive cycles. L1 allocated MSHR
        M1 in resolve while L2 was in compare and saw no MSHR, so L2
@@ -924,7 +924,7 @@ passing test so far.
        that held its pair when the miss looked. At most one non-stale MSHR
        and one valid way of the current generation per pair.
      - ``test_xlate_x2_two_misses_to_one_pair`` and
-       ``test_xlate_x2_fill_meets_lookup``, not yet run
+       ``test_xlate_x2_fill_meets_lookup``
    * - X3
      - GEN_W 2, generation 3, every MSHR busy, lookup U of (s, 10) unissued
        with key generation 3. A sequence invalidation wraps the generation
@@ -940,7 +940,7 @@ passing test so far.
        invalidation is not done while a lookup picked before it is
        outstanding, so the generation cannot come back to U's value before
        U's read has answered and dropped its fill.
-     - ``test_xlate_x3_generation_wrap_with_unissued_miss``, not yet run
+     - ``test_xlate_x3_generation_wrap_with_unissued_miss``
    * - X4
      - CTRL.ENABLE is cleared to reprogram the directory while accepted
        lookups sit in the input FIFOs. A directory write is an invalidation
@@ -952,7 +952,7 @@ passing test so far.
        command is picked ahead of every lookup. Lookups still in their FIFOs
        are of the new epoch and are not waited for, so an invalidation
        completes while the FIFOs are held.
-     - ``test_xlate_x4_enable_cleared_with_full_fifos``, not yet run
+     - ``test_xlate_x4_enable_cleared_with_full_fifos``
    * - X5
      - Every MSHR busy, blocks 20 and 21 of s on consecutive cycles, both in
        one pair. L1 goes unissued in resolve while L2 compares. Next cycle
@@ -964,4 +964,110 @@ passing test so far.
        queue's taker allocates in the same cycle, so L2 attaches to MSHR 3.
        A miss in resolve never allocates while an unissued miss waits, so
        at most one MSHR is allocated per cycle.
-     - ``test_xlate_x5_pair_while_every_mshr_busy``, not yet run
+     - ``test_xlate_x5_pair_while_every_mshr_busy``
+
+The rows below come from a review of the unit's RTL against
+``xlate_interface.rst`` and the hazard table of ``xlate_architecture.rst``,
+by a reviewer who had no part in the RTL. The unissued queue and its handling
+in the miss unit were left out, because they are being rewritten. The tests
+named here are in ``dv/tests/test_xlate_review.py`` and were run on the
+``xl_small`` and ``xl_mid`` builds only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X6
+     - The unit is idle and a BAD_ID beat is taken at edge ``r``. A STATUS
+       read whose setup cycle starts at ``r`` returns IDLE 1, although
+       CNT_BUS_ERROR only holds the beat from edge ``r+2``. The interface
+       counts every counter holding its events as part of IDLE. Nothing the
+       unit waits for is busy, and the counter event of that cycle is not
+       yet in the registered event stage that IDLE looks at. Software cannot
+       read the counter in that same cycle, so the counter is exact again by
+       any later read.
+     - Low
+     - IDLE also requires the counter events of the read's own setup cycle
+       to be zero, beside the registered event stage.
+     - ``test_xlate_idle_after_bad_id_beat``
+   * - X7
+     - The interface lets a beat name an MSHR whose AR handshake is at the
+       same edge, but the testbench's subordinate picks its beat before it
+       samples AR, so no test ever sent one. The RTL sets the outstanding
+       flag at the AR edge and decodes the registered beat a cycle later, so
+       it takes such a beat, but that path had never run.
+     - Low
+     - No RTL change. The test answers reads at their AR edge, checks a cold
+       miss at exactly 8 cycles with a read latency of 0, and runs 1,500
+       random lookups with invalidations racing those beats.
+     - ``test_xlate_beat_at_its_ar_edge``, passes on both builds
+   * - X8
+     - The drop of a fill at the pick of a directory WRITE that wraps the
+       generation had no test. The ALL, the reserved kind and a wrapping SEQ
+       were covered, but the WRITE's wrap reaches the fill decision through
+       its own term.
+     - Low
+     - No RTL change. The test places the CMD write so that the beat falls
+       from two edges before the WRITE's acceptance to three after, then
+       brings the generation back and looks the pair up again.
+     - ``test_xlate_write_wrap_against_fill``, passes on both builds
+   * - X9
+     - Several assertions restate the logic that drives the signal they
+       check, so they cannot fail in the top level. ``a_take_current_epoch``
+       compares the take's epoch with the register it is wired from.
+       ``a_item_ahead_of_lookups``, ``a_take_only_when_open`` and
+       ``a_no_take_at_item`` check a term of ``lookup_go``.
+       ``a_one_allocation``, ``a_one_alloc``, ``a_resolve_alloc_order`` and
+       ``a_resolve_alloc_wait`` check terms of ``res_alloc``.
+       ``a_command_not_refused``, ``a_command_kind_defined``,
+       ``a_cmd_not_busy``, ``a_cmd_starts_something`` and
+       ``a_cmd_kind_defined`` check terms of the CMD decode.
+       ``a_no_fill_at_clear_all`` checks the same expression that gates the
+       fill, and ``a_pick_set`` compares the set with the same function that
+       made it.
+     - Low
+     - None needed for function. They guard against a wiring change only,
+       and they should not be counted as checks of the rules they name,
+       which rest on the scoreboard tests.
+     - Reasoning only, since no test can make them fail
+   * - X10
+     - Logic that no test can reach: the restore path of ``tkv_rr_arb``
+       (``i_restore`` is tied low in the front end) and the clear sweep of
+       ``tkv_ram`` (``i_clear`` is tied low in the directory and the ways).
+     - Low
+     - None needed. Synthesis removes both, and a line-coverage exclusion
+       should give this reason.
+     - Reasoning only
+   * - X11
+     - No simulation build reaches the top of the parameter ranges: TAG_W 1
+       and 16, SEQ_W 10, BLOCK_W 20, TLB_SETS 256, RSP_DEPTH 16, and the way
+       word of more than 64 bits that uses two RAMs per way. The
+       ``xl_small``, ``xl_mid`` and ``xl_default`` builds stop short of them.
+     - Medium
+     - The ``xl_wide`` build runs eleven of the tests at the top of every
+       range (8 ports, TAG_W 16, SEQ_W 10, BLOCK_W 20, 256 sets of 4 ways, 16
+       MSHRs, RSP_DEPTH 16, ADDR_W 48, GEN_W 4), where a way word is 67 bits
+       and takes two RAMs. TAG_W 1 is still only linted, because one port
+       can then hold only two unanswered tags.
+     - ``make -C dv test-xl_wide``, ``make lint-xl_wide``
+   * - X12
+     - The unissued queue kept one position per miss in resolve order. The
+       misses that attach at a take die wherever they sit, so dead positions
+       stayed between live ones until the head passed them, and the span
+       from head to tail could outgrow the NUM_PORTS x RSP_DEPTH positions
+       while fewer misses were live. Default build, reads of 50 to 200
+       cycles and rare ARREADY: a miss was pushed over a live position after
+       about 470 cycles.
+     - High
+     - The queue holds one group per key in order of its oldest miss, and
+       each miss sits at its own slot with the index of its group. A take
+       removes the head group whole, so groups leave only at the head, and
+       every live group has a live miss, so one place per response entry
+       is always enough.
+     - ``test_xlate_random_slow_memory`` on ``xl_default`` (seed 43), and
+       ``test_unissued_every_slot_with_merges`` in ``dv/unit/xlate_miss``
