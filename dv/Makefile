@@ -14,7 +14,6 @@ TEST_MODULES := test_tkv_regs,test_tkv_alloc,test_tkv_free,test_tkv_hazard,test_
 XLATE_CONFIG := PYTHONPATH=$(DV_DIR)/model $(PYTHON) $(DV_DIR)/tb/tkv_xlate_config.py
 XLATE_BUILDS := $(shell $(XLATE_CONFIG) names)
 XLATE_TEST_MODULES := test_xlate_basic,test_xlate_review,test_xlate_inval,test_xlate_errors,test_xlate_random
-XLATE_TOP := $(ROOT_DIR)/rtl/tkv_xlate_top.sv
 
 ifeq ($(BUILD),)
 
@@ -99,14 +98,13 @@ coverage-plan:
 	@test -f $(DV_DIR)/tb/tkv_cover.py || { echo "dv/tb/tkv_cover.py is missing, so the cover points cannot be checked"; exit 1; }
 	$(PYTHON) $(DV_DIR)/tb/tkv_cover.py check $(BUILD_ROOT) $(BUILDS)
 
-# Top-level tests of the translation unit, outside make test until its top
-# level exists, because a build that cannot compile would fail CI
+# Top-level tests of the translation unit, which make top-sim runs beside the
+# allocator's builds
 .PHONY: test-xlate $(addprefix test-,$(XLATE_BUILDS))
 
 test-xlate: $(addprefix test-,$(XLATE_BUILDS))
 
 $(addprefix test-,$(XLATE_BUILDS)): test-%:
-	@test -f $(XLATE_TOP) || { echo "rtl/tkv_xlate_top.sv does not exist yet"; exit 1; }
 	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
 
@@ -118,9 +116,6 @@ else
 SIM := verilator
 TOPLEVEL_LANG := verilog
 ifneq ($(filter $(BUILD),$(XLATE_BUILDS)),)
-ifeq ($(wildcard $(XLATE_TOP)),)
-$(error rtl/tkv_xlate_top.sv does not exist yet)
-endif
 COCOTB_TOPLEVEL := tkv_xlate_top
 COCOTB_TEST_MODULES := $(XLATE_TEST_MODULES)
 RTL_LIST := $(ROOT_DIR)/rtl/tkv_xlate_sim.f
