@@ -115,6 +115,7 @@ module tkv_xlate_unissued
   // Merges, less the taker
   always_comb begin
     merges_t sums[2*TREE_LEAVES];
+    sums[0] = '0;
     for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
       if (leaf < SLOTS) begin
         sums[TREE_LEAVES+leaf] = merges_t'(attach[leaf]);
