@@ -113,10 +113,7 @@ XLATE_EXCLUSIONS = [
 ]
 
 # Units whose figures are shown but not judged, each with its reason
-NOT_JUDGED: dict[str, str] = {
-    "tkv_xlate_unissued": "the unissued queue is being rewritten, and xl_default stops in it at test_xlate_random_slow_memory "
-    "(assertion a_push_room), so its points come from a partial run",
-}
+NOT_JUDGED: dict[str, str] = {}
 
 # Known misses, by (unit, "lines" or "branches"), each with its reason and
 # the figure measured, such as "the bubble is never started (87.3%)". A listed

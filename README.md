@@ -347,16 +347,51 @@ in HBM, read over AXI4 and cached in its own TLB.
 
 Its ports, registers, ordering and invalidation rules and figures are
 specified in [doc/xlate_interface.rst](doc/xlate_interface.rst), and its
-design in [doc/xlate_architecture.rst](doc/xlate_architecture.rst). What
-exists so far:
+design in [doc/xlate_architecture.rst](doc/xlate_architecture.rst). It is
+feature complete: port FIFOs with round robin over ports that hold a free
+response entry, a lookup pipeline with one RAM per way behind the RAM
+wrapper, MSHRs with same-key merging, an unissued queue served oldest first,
+the R beat broadcast to every waiting entry, fills guarded by the generation,
+invalidation of a pair, a sequence or everything from the channel and from
+APB, and the register block with its directory commands, counters, error log
+and interrupt. The C header is `sw/include/tkv_xlate_regs.h`.
 
-| Part | Where | State |
-| --- | --- | --- |
-| Package of shared definitions, file lists, C register header | `rtl/tkv_xlate_pkg.sv`, `rtl/tkv_xlate_*.f`, `sw/include/tkv_xlate_regs.h` | The header compiles in `make lint` |
-| Murphi models of the invalidation and fill protocol, one of the messages and one of the pipeline cycle by cycle | `dv/murphi/` | `make model` passes, outside CI (see below) |
-| Transaction-level reference model and its hand-worked checks | `dv/model/tkv_xlate_model.py`, `test_xlate_model.py` | Run in `make test` |
-| AXI4 read subordinate with fault injection, protocol checker, environment and 35 top-level tests on four builds | `dv/tb/tkv_xlate_*.py`, `dv/tests/test_xlate_*.py` | Cannot run, because the RTL is not written |
-| RTL of the units and `tkv_xlate_top` | | Not written |
+| Build | NUM_PORTS | TLB | NUM_MSHR | RSP_DEPTH | Other |
+| --- | --- | --- | --- | --- | --- |
+| `xl_default` | 8 | 64 sets x 4 ways | 8 | 8 | SEQ_W 8, BLOCK_W 16, ADDR_W 40, GEN_W 4 |
+| `xl_small` | 1 | 16 x 2 | 2 | 4 | SEQ_W 4, BLOCK_W 8, ADDR_W 32, GEN_W 2 |
+| `xl_mid` | 4 | 32 x 2 | 16 | 12 | TAG_W 5, SEQ_W 6, BLOCK_W 12, ADDR_W 48, GEN_W 3 |
+| `xl_xinit` | 8 | 64 x 4 | 8 | 8 | as default, from a random initial state, five tests |
+| `xl_wide` | 8 | 256 x 4 | 16 | 16 | TAG_W 16, SEQ_W 10, BLOCK_W 20, ADDR_W 48, two RAMs a way, eleven tests |
+
+`make test` runs 50 top-level tests on each of the first three builds and
+the subsets on the other two (`make -C dv test-xlate`). Every response is
+checked against the set of legal answers of the reference model
+(`dv/model/tkv_xlate_model.py`), every AR and R cycle against the AXI4 rules,
+and the AXI4 subordinate answers with random latency, out of order across
+IDs, with back-pressure on AR and injected SLVERR, DECERR, unknown RID and
+RLAST low. The tests include back-pressure on every response channel, a
+consumer that never takes its responses, reset under traffic and one
+directed test for each case that the protocol models found. Each figure is
+judged in the test that measures it:
+
+| Figure | Bound | `xl_default` | `xl_small` | `xl_mid` | `xl_wide` |
+| --- | --- | --- | --- | --- | --- |
+| Cycles without an acceptance in the worst window, one port alone hitting | 0 | 0 | not judged (RSP_DEPTH 4) | 0 | not run |
+| The same, all ports hitting | 2 x NUM_PORTS | 0 | not judged | 0 | 0 |
+| Hit latency, and its spread | 6, 0 | 6, 0 | 6, 0 | 6, 0 | 6, 0 |
+| Hit latency with every MSHR busy | 6 | 6 | 6 | 6 | not run |
+| Miss latency beyond the read, with an MSHR free | 8 | 8 | 8 | 8 | not run |
+| Invalidation done after the last older answer | 4 | 3 | 3 | 3 | 3 |
+
+These come from the runs of `make -C dv test-xl_default`, `test-xl_small`,
+`test-xl_mid` and `test-xl_wide` on the commit that wired the top level.
+Code coverage of the translation unit (`make -C dv coverage-xlate`, part of
+`make coverage`, merged over the same runs and `xl_xinit`) is 100% of lines
+and branches in every `tkv_xlate_*` unit after the exclusions in
+`dv/tb/tkv_coverage_list.py`, each with its reason. Unit benches of the
+pick and invalidation control, the lookup pipeline, the miss unit, the
+response entries and the register block run in `make test` as well.
 
 `make model` (apt package rumur, its C compiled with `-O2 -mcx16`) checks
 that no response after an invalidation's done carries an old translation,
@@ -368,15 +403,6 @@ reached 3,734,005 states in 224 s and the pipeline model 4,160,015 states in
 and X4 in the message model, X2 and X5 in the pipeline model) when that row's
 fix is left out of a scratch copy. The models are cut down to finish within
 five minutes, and `doc/xlate_interface.rst` says what they leave out.
-`make -C dv test-xlate` will run the top-level tests, and stops with a
-message while `rtl/tkv_xlate_top.sv` does not exist.
-
-Code coverage of the translation unit (`make -C dv coverage-xlate`, part of
-`make coverage`, merged over the last runs of `xl_default`, `xl_small`,
-`xl_mid` and `xl_xinit` on this commit) is 100% of lines and branches in
-every `tkv_xlate_*` unit after the exclusions in
-`dv/tb/tkv_coverage_list.py`. `tkv_xlate_unissued` is shown but not judged,
-and two of the four runs were partial (see the known issues).
 
 ## Release
 
@@ -396,21 +422,15 @@ own, and do not hold the allocator's release back.
 
 Each item gives what is missing or missed and why.
 
-- The translation unit has its specification, design, package, register
-  header, protocol models, reference model and testbench, but no RTL, so its
-  35 top-level tests have never run (`make -C dv test-xlate` stops). The
-  reference-count and copy-on-write engine and the page-migration DMA are not
-  started.
-- The translation unit's code coverage is judged on partial runs. `xl_default`
-  stops in `test_xlate_random_slow_memory` on the unissued queue's
-  `a_push_room` assertion, so its last four random tests never run, and
-  `tkv_xlate_unissued` is not judged until that queue passes. `xl_xinit`
-  stops at its first clock edge on `a_round_robin_bound` of
-  `tkv_xlate_front`, so none of its five tests runs. Read from the RTL and
-  not traced, the likely cause is that the assertion's count register and the
-  registered reset both start from the random initial state. Verilator counts no point in a continuous assignment,
-  which holds much of the unit's logic, so 100% leaves those conditions
-  unmeasured.
+- The translation unit is feature complete and passes its tests, but it has
+  not been synthesized (`make synth-xlate` and `make synth-placed-xlate`
+  not run), so whether it meets 533 MHz on ASAP7 is not known. Its plan
+  names the take path of the unissued queue and the broadcast decode as the
+  tightest paths. TAG_W 1 is linted but never simulated. Code coverage
+  counts no point in a continuous assignment, which holds much of the unit's
+  logic, so its 100% leaves those conditions unmeasured. The
+  reference-count and copy-on-write engine and the page-migration DMA are
+  not started.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
   the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
   two attempts. The paths ended at the order-0 free map's busy-soon flag and
