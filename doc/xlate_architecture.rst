@@ -468,10 +468,11 @@ Response buffers
 
 Each port has RSP_DEPTH entries. An entry is FREE, PIPE (between pick and
 resolve), WAIT (on an MSHR), UNISSUED or DONE, and it holds the tag, the half
-bit, the epoch bit, the MSHR index, the key, the pair address and the way hint
-of an unissued miss, and the status and page once done. Per port an age
-matrix records which entries were picked earlier, set at the pick against
-every entry in use.
+bit, the epoch bit, the MSHR index, and the status and page once done. The
+key, pair address and way hint of an unissued miss wait in the miss unit's
+queue, not in the entry. Per port, one bit for each pair of entries (the
+lower triangle of an age matrix) records which of the two was picked first,
+and a pick rewrites every bit of its own entry.
 
 Entries are written at four places at once, always different entries: the
 pick (FREE to PIPE), resolve (its own PIPE entry), the broadcast (WAIT entries
@@ -480,9 +481,9 @@ stage of a port picks the DONE entry that has no older DONE entry, loads it
 into the output register when the register is empty or being taken, and the
 entry frees at the handshake.
 
-At the default build an entry is about 106 bits (tag 8, status 3, page 20,
-state 3, half, epoch, MSHR 3, key 27, address 37, hint 3), so the 64 entries
-are about 6.8 kbit of flops, the largest storage of the unit after the RAMs.
+At the default build an entry holds 36 bits beside its state (tag 8, status
+3, page 20, half, epoch, MSHR 3), so the 64 entries are about 2.3 kbit of
+flops.
 
 Invalidation control
 --------------------
@@ -639,10 +640,10 @@ Flops at the default build:
 =========================================  ==========
 Array                                      Bits
 =========================================  ==========
-Response entries                           about 6,800
-Generations and enables                    1,280
+Response entries and output registers      about 2,900
+Generations and enables                    2,304
 Valid and pseudo-LRU bits                  448
-Age matrices                               448
+Age order bits                             224
 Port FIFOs                                 512
 MSHRs                                      about 570
 Unissued queue                             about 4,840
