@@ -641,7 +641,7 @@ Flops at the default build:
 Array                                      Bits
 =========================================  ==========
 Response entries and output registers      about 2,900
-Generations and enables                    2,304
+Generations and enables                    1,280
 Valid and pseudo-LRU bits                  448
 Age order bits                             224
 Port FIFOs                                 512
