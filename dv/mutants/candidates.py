@@ -1,11 +1,20 @@
 #!/usr/bin/env python3
-"""Candidate lines of the deliberate test bugs: candidates.py control|data"""
+"""Candidate lines of the deliberate test bugs: candidates.py control|data [allocator|xlate]"""
 
 import re
 import sys
 from pathlib import Path
 
 RTL = Path(__file__).resolve().parents[2] / "rtl"
+
+# Each block draws from its own files only, so that lines added to one block
+# never move the draw of the other. The allocator's list is that of the RTL
+# before the translation unit existed.
+XLATE_PREFIX = "tkv_xlate_"
+UNITS = {
+    "allocator": lambda name: not name.startswith(XLATE_PREFIX),
+    "xlate": lambda name: name.startswith(XLATE_PREFIX),
+}
 
 # Structure only, never a fault site
 SKIP = re.compile(
@@ -24,8 +33,8 @@ CONTROL = re.compile(
 TARGET = re.compile(r"^(?:assign\s+|[A-Z_0-9]+\s*:\s*|default\s*:\s*|return\s+)?([A-Za-z_][\w.\[\]\s:+-]*?)\s*(<=|=)")
 
 
-def candidates():
-    for path in sorted(RTL.glob("*.sv")):
+def candidates(unit="allocator"):
+    for path in sorted(path for path in RTL.glob("*.sv") if UNITS[unit](path.name)):
         kind = None
         in_assertions = in_header = False
         for number, raw in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
@@ -61,6 +70,10 @@ def candidates():
 
 
 if __name__ == "__main__":
-    for kind, line in candidates():
-        if kind == sys.argv[1]:
+    wanted = sys.argv[1] if len(sys.argv) > 1 else ""
+    unit = sys.argv[2] if len(sys.argv) > 2 else "allocator"
+    if wanted not in ("control", "data") or unit not in UNITS or len(sys.argv) > 3:
+        raise SystemExit(__doc__)
+    for kind, line in candidates(unit):
+        if kind == wanted:
             print(line)
