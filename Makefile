@@ -104,7 +104,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  || { echo "formal-$*: no PASS in $(FORMAL_DIR)/$*/status"; exit 1; }
 	@echo "formal-$*: PASS in $$(grep -o 'Elapsed clock time.*' $(FORMAL_DIR)/$*.log)"
 
-# Deliberate test bugs of dv/mutants/mutants.tsv, each on its own copy of
+# Deliberate test bugs of the allocator (dv/mutants/mutants.tsv) and of the
+# translation unit (dv/mutants/xlate_mutants.tsv), each on its own copy of
 # rtl/ and dv/ under build/mutants. Every run takes a job slot of make, and at
 # most MUTANT_JOBS run at once, so that the mutants leave slots to the
 # top-level simulations.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every deliberate test bug of mutants.tsv on its own copy of the design."""
+"""Run every deliberate test bug of the mutant tables on its own copy of the design."""
 
 from __future__ import annotations
 
@@ -16,9 +16,18 @@ from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).with_name("mutants.tsv")
-EXPECTED_ROWS = 30
-MAX_WAIVED = 2
+HERE = Path(__file__).resolve().parent
+
+
+@dataclass(frozen=True)
+class Table:
+    path: Path
+    rows: int
+    max_waived: int
+
+
+# The allocator's table and the translation unit's, each with its own count
+TABLES = (Table(HERE / "mutants.tsv", 30, 2), Table(HERE / "xlate_mutants.tsv", 16, 2))
 
 # A run past this wall-clock time is an error, never a kill
 RUN_TIMEOUT = 1500
@@ -32,7 +41,7 @@ FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed|%Error: \S+: Assertio
 # Rough run times in seconds of a test on CI, so that the longest runs start
 # first. Anything not listed counts as a short run.
 COST = {"unit:free_map": 600, "top:chain": 200, "unit:order_table": 190, "unit:split_plan": 190,
-        "unit:init": 190, "unit:regs": 180, "top:small": 150}
+        "unit:init": 190, "unit:regs": 180, "top:small": 150, "top:xl_mid": 90, "top:xl_small": 80}
 
 
 @dataclass(frozen=True)
@@ -113,9 +122,27 @@ def test_command(test: str, dest: Path, first_failure: bool = False) -> tuple[li
     raise SystemExit(f"cannot read the test {test!r}")
 
 
-def elaborates(dest: Path) -> bool:
-    command = ["verilator", "--lint-only", "-Wno-fatal", "--top-module", "tkv_top", "-F",
-               str(dest / "rtl" / "tkv_sim.f")]
+def xlate_builds() -> set[str]:
+    """Builds of the translation unit's testbench, from its own build table."""
+    env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+    command = [sys.executable, str(ROOT / "dv" / "tb" / "tkv_xlate_config.py"), "names"]
+    result = subprocess.run(command, env=env, capture_output=True, text=True, check=False)
+    if result.returncode != 0 or not result.stdout.split():
+        raise SystemExit(f"cannot read the translation unit's builds: {result.stderr.strip()}")
+    return set(result.stdout.split())
+
+
+def top_of(test: str, xlate: set[str]) -> tuple[str, str]:
+    """Top module and file list that a test simulates."""
+    parts = test.split(":")
+    if parts[0] == "top" and len(parts) == 3 and parts[1] in xlate:
+        return "tkv_xlate_top", "tkv_xlate_sim.f"
+    return "tkv_top", "tkv_sim.f"
+
+
+def elaborates(dest: Path, top: tuple[str, str]) -> bool:
+    command = ["verilator", "--lint-only", "-Wno-fatal", "--top-module", top[0], "-F",
+               str(dest / "rtl" / top[1])]
     return subprocess.run(command, capture_output=True, check=False).returncode == 0
 
 
@@ -154,7 +181,7 @@ def baseline_tests(tests) -> list[str]:
                   for key, filters in groups.items())
 
 
-def run_mutant(mutant: Mutant, work: Path) -> tuple[Mutant, str, str]:
+def run_mutant(mutant: Mutant, work: Path, xlate: set[str]) -> tuple[Mutant, str, str]:
     if mutant.test.startswith("waived"):
         return mutant, "waived", mutant.note
     dest = work / mutant.ident
@@ -162,7 +189,7 @@ def run_mutant(mutant: Mutant, work: Path) -> tuple[Mutant, str, str]:
     problem = apply(mutant, dest)
     if problem:
         return mutant, "stale", problem
-    if not elaborates(dest):
+    if not elaborates(dest, top_of(mutant.test, xlate)):
         return mutant, "error", "the faulty copy does not elaborate, which is no kill"
     outcome = run_test(mutant.test, dest, dest / "run.log", first_failure=True)
     verdict = {"failed": "killed", "passed": "survived", "error": "error"}[outcome]
@@ -219,18 +246,29 @@ def main() -> int:
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
 
-    mutants = load(TABLE)
+    mutants = []
     problems = []
-    if len(mutants) != EXPECTED_ROWS:
-        problems.append(f"the table holds {len(mutants)} mutants, not {EXPECTED_ROWS}")
+    waived = []
+    for table in TABLES:
+        rows = load(table.path)
+        if len(rows) != table.rows:
+            problems.append(f"{table.path.name} holds {len(rows)} mutants, not {table.rows}")
+        waived_here = [mutant for mutant in rows if mutant.test.startswith("waived")]
+        if len(waived_here) > table.max_waived:
+            problems.append(f"{len(waived_here)} mutants of {table.path.name} are waived, at most "
+                            f"{table.max_waived} may be")
+        mutants += rows
+        waived += waived_here
     if len({mutant.ident for mutant in mutants}) != len(mutants):
         problems.append("mutant ids repeat")
-    waived = [mutant for mutant in mutants if mutant.test.startswith("waived")]
-    if len(waived) > MAX_WAIVED:
-        problems.append(f"{len(waived)} mutants are waived, at most {MAX_WAIVED} may be")
     problems += [f"{mutant.ident} is waived without a reason" for mutant in waived if not mutant.note]
+    xlate = xlate_builds()
     if args.only:
+        unknown = sorted(set(args.only) - {mutant.ident for mutant in mutants})
+        if unknown:
+            raise SystemExit(f"no mutant has the id {', '.join(unknown)}")
         mutants = [mutant for mutant in mutants if mutant.ident in args.only]
+        waived = [mutant for mutant in waived if mutant.ident in args.only]
 
     # Every test must pass on the design as it is, or a kill means nothing.
     # The baseline runs each build or unit once with every test it is named
@@ -257,7 +295,7 @@ def main() -> int:
             if kind == "base":
                 work = (lambda index=index, item=item: run_test(item, base, base / f"{index:02d}.log"))
             else:
-                work = (lambda item=item: run_mutant(item, args.work))
+                work = (lambda item=item: run_mutant(item, args.work, xlate))
             futures[(kind, index)] = pool.submit(held, work)
         baselines = [(test, futures[("base", index)].result()) for index, test in enumerate(tests)]
         results = [futures[("mutant", index)].result() for index in range(len(mutants))]
