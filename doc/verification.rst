@@ -413,6 +413,21 @@ or a run past the wall-clock limit of 1,500 s is no kill and fails the
 target, as does a test that fails on the unmodified copy, a line that no
 longer holds its old text, or more than two waived faults.
 
+The translation unit has a table of its own, ``dv/mutants/xlate_mutants.tsv``,
+with sixteen faults drawn the same way from its own files, eight in control
+logic and eight in data. ``candidates.py`` lists the allocator's files and the
+translation unit's apart, so lines added to one block never move the draw of
+the other. Each row names one top-level test on ``xl_small`` or ``xl_mid``,
+and the runner elaborates and simulates ``tkv_xlate_top`` from
+``rtl/tkv_xlate_sim.f`` for it. Every row is killed
+(``dv/mutants/run.py --only x01 ... x16`` with two jobs, 434 s), seven by a
+check of the test and nine by an RTL assertion that stopped the simulation,
+none by the watchdog. Three of the assertion kills (x07, x09 and x14) come
+from ``a_one_way_per_key`` alone, so we do not know whether the scoreboard
+would see the old page that a second valid way of one key can return. With
+the fill bypass of ``tkv_xlate_ways`` removed (x09),
+``test_xlate_x2_fill_meets_lookup`` still passes on ``xl_small``.
+
 Parameter sweep
 ---------------
 

@@ -109,7 +109,7 @@ mutants were not run again on it.
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
 | `make formal` | Ten SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
-| `make mutants` | Thirty deliberate one-line faults, each on its own copy of the RTL against the test that must catch it |
+| `make mutants` | Thirty deliberate one-line faults in the allocator and sixteen in the translation unit, each on its own copy of the RTL against the test that must catch it |
 | `make synth-pnr`, `make synth-default` | Synthesis and timing on ASAP7 at 2^14 pages and at full size, outside CI (`synth-hier-pnr` for the per-unit table, `synth-unit-<module>` for one unit) |
 | `make synth-resized-pnr`, `make synth-resized-default` | The same builds timed after global placement and the flow's resizer, with the macros placed in columns by `syn/macro_place.tcl`, outside CI |
 | `make synth-placed-pnr`, `make synth-placed-default` | The same builds placed, repaired by the flow's post-placement timing repair and timed, outside CI (`PLACED_CORES` sets the cores) |
@@ -278,6 +278,11 @@ test itself. One data fault is waived with its reason in the table: a
 reset value that is never read (d02). d01, waived before, is killed by
 `test_lone_batch_in_spare_room`, which checks that a lone request that fits
 the spare queue entries is accepted in the cycle after its valid rises.
+The translation unit's sixteen faults in `dv/mutants/xlate_mutants.tsv`
+are all killed by one top-level test each on the xl_small or xl_mid build,
+seven by a check of the test and nine by an RTL assertion
+(`dv/mutants/run.py --only` on those rows). The whole table of forty-six has
+not been run in one `make mutants`.
 
 Place and route (`make pnr`) runs unit by unit at 2^14 pages. The whole
 2^14-page build is synthesized and placed for timing but not routed, because
