@@ -85,7 +85,7 @@ ci: top-sim mutants formal unit-free_map unit elab lint test coverage
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 # Longest proofs first
-FORMAL_PROOFS := top_own top_own_traffic free_queue frontend_fair order_table rsp_slots \
+FORMAL_PROOFS := top_own top_own_traffic xlate_done free_queue frontend_fair order_table rsp_slots \
   frontend_claim split_plan frontend_order issue
 FORMAL_TOOLS := $(SBY) yosys-smtbmc bitwuzla yices-smt2 yosys-abc
 
