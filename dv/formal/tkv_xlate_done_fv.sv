@@ -68,25 +68,25 @@ module tkv_xlate_done_fv
   localparam logic [2:0] INV_LOAD = 3'd4;
 
   // Units under test, wired as in the top
-  logic          [NUM_PORTS-1:0]                               lk_ready;
-  logic          [NUM_PORTS-1:0]                               lr_valid;
-  logic          [NUM_PORTS-1:0][          TAG_W-1:0]          lr_tag;
-  logic          [NUM_PORTS-1:0][TKV_XL_STATUS_W-1:0]          lr_status;
-  logic          [NUM_PORTS-1:0][  TKV_XL_PAGE_W-1:0]          lr_page;
-  logic          [NUM_PORTS-1:0][      RSP_DEPTH-1:0]          entry_free;
-  logic          [NUM_PORTS-1:0]                               hs;
-  logic          [NUM_PORTS-1:0]                               hs_epoch;
-  logic                                                        pending;
-  xl_take_t                                                    take;
-  xl_pick_t                                                    pick;
-  logic                                                        fifos_empty;
-  xl_inv_item_t                                                item;
-  xl_dir_write_t                                               dir_write;
-  logic                                                        epoch;
-  logic                                                        inv_ready;
-  logic                                                        inv_done;
-  logic                                                        busy;
-  logic                                                        cmd_done;
+  logic          [NUM_PORTS-1:0]                      lk_ready;
+  logic          [NUM_PORTS-1:0]                      lr_valid;
+  logic          [NUM_PORTS-1:0][          TAG_W-1:0] lr_tag;
+  logic          [NUM_PORTS-1:0][TKV_XL_STATUS_W-1:0] lr_status;
+  logic          [NUM_PORTS-1:0][  TKV_XL_PAGE_W-1:0] lr_page;
+  logic          [NUM_PORTS-1:0][      RSP_DEPTH-1:0] entry_free;
+  logic          [NUM_PORTS-1:0]                      hs;
+  logic          [NUM_PORTS-1:0]                      hs_epoch;
+  logic                                               pending;
+  xl_take_t                                           take;
+  xl_pick_t                                           pick;
+  logic                                               fifos_empty;
+  xl_inv_item_t                                       item;
+  xl_dir_write_t                                      dir_write;
+  logic                                               epoch;
+  logic                                               inv_ready;
+  logic                                               inv_done;
+  logic                                               busy;
+  logic                                               cmd_done;
 
   tkv_xlate_front #(
       .NUM_PORTS(NUM_PORTS),
@@ -182,52 +182,52 @@ module tkv_xlate_done_fv
   end
 
   // Record of the port FIFOs, head first
-  fifo_count_t   [NUM_PORTS-1:0]                           fifo_count_r;
-  tag_t          [NUM_PORTS-1:0][FIFO_DEPTH-1:0]           fifo_tag_r;
-  logic          [NUM_PORTS-1:0][FIFO_DEPTH-1:0]           fifo_half_r;
+  fifo_count_t   [NUM_PORTS-1:0]                 fifo_count_r;
+  tag_t          [NUM_PORTS-1:0][FIFO_DEPTH-1:0] fifo_tag_r;
+  logic          [NUM_PORTS-1:0][FIFO_DEPTH-1:0] fifo_half_r;
 
   // Record of the response entries, by the port and entry that the take names
-  xl_rsp_state_e [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           state_r;
-  xl_rsp_state_e [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           state_nxt;
-  tag_t          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           tag_r;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           half_r;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           epoch_r;
-  mshr_idx_t     [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           mshr_r;
-  status_t       [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           status_r;
-  page_data_t    [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           page_r;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           shown_r;
+  xl_rsp_state_e [NUM_PORTS-1:0][ RSP_DEPTH-1:0] state_r;
+  xl_rsp_state_e [NUM_PORTS-1:0][ RSP_DEPTH-1:0] state_nxt;
+  tag_t          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] tag_r;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] half_r;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] epoch_r;
+  mshr_idx_t     [NUM_PORTS-1:0][ RSP_DEPTH-1:0] mshr_r;
+  status_t       [NUM_PORTS-1:0][ RSP_DEPTH-1:0] status_r;
+  page_data_t    [NUM_PORTS-1:0][ RSP_DEPTH-1:0] page_r;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] shown_r;
 
   // Entries in use at the pick of the invalidation in progress
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           owed_r;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] owed_r;
 
   // Invalidation or command in progress
-  logic                                                    open_r;
-  logic                                                    open_chan_r;
-  logic                                                    open_read_r;
-  logic                                                    pick_due_r;
-  since_t                                                  since_r;
-  logic                                                    setup_r;
-  logic                                                    setup_ready_r;
-  logic          [NUM_PORTS-1:0]                           hs_r;
-  logic          [NUM_PORTS-1:0]                           hs_epoch_r;
+  logic                                          open_r;
+  logic                                          open_chan_r;
+  logic                                          open_read_r;
+  logic                                          pick_due_r;
+  since_t                                        since_r;
+  logic                                          setup_r;
+  logic                                          setup_ready_r;
+  logic          [NUM_PORTS-1:0]                 hs_r;
+  logic          [NUM_PORTS-1:0]                 hs_epoch_r;
 
   // Events of this cycle
-  logic          [NUM_PORTS-1:0]                           accept;
-  logic                                                    accept_inv;
-  logic                                                    accept_any;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           take_hit;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           resolve_hit;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           bcast_hit;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           show_match;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           shown_now;
-  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0]           release_hit;
-  logic          [NUM_PORTS-1:0]                           show_active;
-  logic          [NUM_PORTS-1:0]                           new_show;
-  logic          [NUM_PORTS-1:0]                           shown_ok;
-  logic                                                    old_answered;
-  logic                                                    closing;
-  status_t                                                 even_status;
-  status_t                                                 odd_status;
+  logic          [NUM_PORTS-1:0]                 accept;
+  logic                                          accept_inv;
+  logic                                          accept_any;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] take_hit;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] resolve_hit;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] bcast_hit;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] show_match;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] shown_now;
+  logic          [NUM_PORTS-1:0][ RSP_DEPTH-1:0] release_hit;
+  logic          [NUM_PORTS-1:0]                 show_active;
+  logic          [NUM_PORTS-1:0]                 new_show;
+  logic          [NUM_PORTS-1:0]                 shown_ok;
+  logic                                          old_answered;
+  logic                                          closing;
+  status_t                                       even_status;
+  status_t                                       odd_status;
 
   assign accept     = i_lk_valid & lk_ready;
   assign accept_inv = i_inv_valid && inv_ready;
@@ -263,7 +263,8 @@ module tkv_xlate_done_fv
         shown_now[p][e] = shown_r[p][e] || (new_show[p] && show_match[p][e] && !shown_r[p][e]);
         release_hit[p][e] = hs[p] && shown_now[p][e];
         if (shown_now[p][e] && show_match[p][e]) shown_ok[p] = 1'b1;
-        if (release_hit[p][e] && (owed_r[p][e] || (pick_due_r && !open_read_r))) old_answered = 1'b1;
+        if (release_hit[p][e] && (owed_r[p][e] || (pick_due_r && !open_read_r)))
+          old_answered = 1'b1;
       end
     end
   end
@@ -496,8 +497,7 @@ module tkv_xlate_done_fv
         if (shown_now[p][e]) begin
           if (u_rsp.out_tag_r[p] != tag_r[p][e]) entry_links = 1'b0;
           if (u_rsp.out_status_r[p] != status_r[p][e]) entry_links = 1'b0;
-          if (u_rsp.out_page_r[p] != ((status_r[p][e] == XL_ST_OK) ?
-                                      xl_page_t'(page_r[p][e]) : '0))
+          if (u_rsp.out_page_r[p] != ((status_r[p][e] == XL_ST_OK) ? xl_page_t'(page_r[p][e]) : '0))
             entry_links = 1'b0;
           if (u_rsp.out_epoch_r[p] != epoch_r[p][e]) entry_links = 1'b0;
         end
@@ -505,8 +505,13 @@ module tkv_xlate_done_fv
           for (int g = 0; g < RSP_DEPTH; g++) begin
             if ((e != f) && (f != g) && (e != g) && (state_r[p][e] != XL_RSP_FREE) &&
                 (state_r[p][f] != XL_RSP_FREE) && (state_r[p][g] != XL_RSP_FREE) &&
-                older(u_rsp.age_r[p], e, f) && older(u_rsp.age_r[p], f, g) &&
-                !older(u_rsp.age_r[p], e, g))
+                older(
+                    u_rsp.age_r[p], e, f
+                ) && older(
+                    u_rsp.age_r[p], f, g
+                ) && !older(
+                    u_rsp.age_r[p], e, g
+                ))
               entry_links = 1'b0;
           end
         end
@@ -565,8 +570,7 @@ module tkv_xlate_done_fv
     end else begin
       if (!u_inval.from_cmd_r || u_inval.done_r) inval_links = 1'b0;
       if (u_inval.item_r == XL_ITEM_READ) inval_links = 1'b0;
-      if (!(u_inval.state_r inside {INV_IDLE, INV_PICK, INV_DRAIN}))
-        inval_links = 1'b0;
+      if (!(u_inval.state_r inside {INV_IDLE, INV_PICK, INV_DRAIN})) inval_links = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int e = 0; e < RSP_DEPTH; e++) begin
@@ -597,8 +601,7 @@ module tkv_xlate_done_fv
               record_sound = 1'b0;
           end
           for (int f = 0; f < e; f++) begin
-            if ((state_r[p][f] != XL_RSP_FREE) && (tag_r[p][f] == tag_r[p][e]))
-              record_sound = 1'b0;
+            if ((state_r[p][f] != XL_RSP_FREE) && (tag_r[p][f] == tag_r[p][e])) record_sound = 1'b0;
           end
         end
       end
@@ -667,11 +670,11 @@ module tkv_xlate_done_fv
 `ifdef COVER
   // Reachability of the drain: invalidations done after older lookups, and
   // a second one that waits for lookups picked while the first was open
-  logic                                         had_owed_r;
-  logic                                         crossed_r;
-  logic [NUM_PORTS-1:0][RSP_DEPTH-1:0]          taken_open_r;
-  logic [1:0]                                   drained_r;
-  logic                                         drain_close;
+  logic                                had_owed_r;
+  logic                                crossed_r;
+  logic [NUM_PORTS-1:0][RSP_DEPTH-1:0] taken_open_r;
+  logic [          1:0]                drained_r;
+  logic                                drain_close;
 
   assign drain_close = closing && !open_read_r && had_owed_r;
 
