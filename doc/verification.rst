@@ -220,6 +220,12 @@ top_own_traffic        The same rules from the rise of INIT_DONE        bounded,
                        through an allocation or batch and a free that   simulated cycles
                        may be in flight together, so a free can pass,   and 26 steps
                        clear its table bit and merge with its buddy
+xlate_done             Translation unit: an invalidation or command is  full, 6-step
+                       done only after every lookup taken before its    induction
+                       pick has had its response handshake, exactly
+                       once, within 4 edges of the later of its
+                       acceptance and that handshake, and every
+                       response shown carries the tag its take wrote
 =====================  ===============================================  ==================
 
 The slot ring runs at three slots with narrow pages and tags, and the order
@@ -229,6 +235,20 @@ left out are copies of those proved. Each ``.sby`` file states why its depth
 covers the property. The order-table proof starts traffic at step 4 and so
 does not reach a full mark buffer or a check right behind a check that
 cleared a RAM bit, because depth 11 timed out.
+
+The translation unit's proof wires its front end, response entries and
+invalidation control together at two ports and RSP_DEPTH 4, and leaves the
+lookup pipeline, the miss unit and the register block as free inputs under
+the rules of their port tables. In simulation its first rule is carried by
+``a_done_after_older_answers`` in ``tkv_xlate_top``, and the 4-edge bound by
+the top-level tests only, since no RTL assertion carries it. The proof has
+no progress property for responses, so a completed response that is never
+shown is caught only through the harness's link to the shown flags.
+``make formal-xlate_done`` took 145 s on one core on a shared machine. Five
+deliberate faults applied to copies of the RTL (done one handshake early,
+the old epoch's counter swapped, one port's handshake not counted, a lookup
+taken at an item's pick, a shown flag kept after its handshake) each fail
+it.
 
 In simulation the new proofs are carried by these assertions: response order
 and single writes by ``a_response_in_order``, ``a_response_after_accept`` and

@@ -437,6 +437,23 @@ module tkv_xlate_top
   assert property (@(posedge i_clk) disable iff (!rst_n_r) (hs & ~lr_valid) == '0)
   else $error("response handshake without a valid response");
 
+  // Entries in use at the pick of an invalidation or command, until they are free again
+  logic [SLOTS-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      owed_r <= '0;
+    end else if (item.valid) begin
+      owed_r <= ~entry_free;
+    end else begin
+      owed_r <= owed_r & ~entry_free;
+    end
+  end
+
+  a_done_after_older_answers :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) (inv_done || cmd_done) |-> owed_r == '0)
+  else $error("invalidation done before every lookup picked ahead of it was answered");
+
   a_one_allocation :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) !(resolve.valid && resolve.alloc && taker.valid))
   else $error("resolve and the unissued taker allocated an MSHR in the same cycle");

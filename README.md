@@ -108,7 +108,7 @@ mutants were not run again on it.
 | `make test` | Unit tests, the reference models' own tests, the top-level cocotb tests on eight builds, and the table of measured figures (`make -C dv targets`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every unit over the top-level runs of `make test`, then the cover points of the test plan |
-| `make formal` | Ten SymbiYosys proofs over six units and the top level, which fail on a failed, undecided or timed-out proof |
+| `make formal` | Ten SymbiYosys proofs over six units and the top level of the allocator and one over the translation unit's pick, response entries and invalidation control, which fail on a failed, undecided or timed-out proof |
 | `make mutants` | Thirty deliberate one-line faults in the allocator and sixteen in the translation unit, each on its own copy of the RTL against the test that must catch it |
 | `make synth-pnr`, `make synth-default` | Synthesis and timing on ASAP7 at 2^14 pages and at full size, outside CI (`synth-hier-pnr` for the per-unit table, `synth-unit-<module>` for one unit) |
 | `make synth-resized-pnr`, `make synth-resized-default` | The same builds timed after global placement and the flow's resizer, with the macros placed in columns by `syn/macro_place.tcl`, outside CI |
@@ -249,6 +249,7 @@ Formal proofs (`make formal`, one core a proof):
 | `tkv_issue` | Once what it waits for has cleared, an allocation in the slot fires within 3 cycles and a free within 4 | full, induction |
 | `tkv_top` (`top_own`) | No page is in two free blocks or free and allocated at once, through initialization and one request at 4,096 pages | bounded, 66 simulated cycles and 52 steps |
 | `tkv_top` (`top_own_traffic`) | The same rules from the rise of INIT_DONE through an allocation or batch and a free that may be in flight together, so a free can pass, clear its table bit and merge | bounded, 95 simulated cycles and 26 steps |
+| Translation unit (`xlate_done`) | An invalidation or command is done only after every lookup taken before its pick has been answered, exactly once and within 4 edges, and every response carries the tag its take wrote | full, 6-step induction |
 
 The harnesses, their depths and what they leave out are described in
 `doc/verification.rst`. The ownership proofs cover initialization with one
