@@ -437,13 +437,14 @@ module tkv_xlate_top
   assert property (@(posedge i_clk) disable iff (!rst_n_r) (hs & ~lr_valid) == '0)
   else $error("response handshake without a valid response");
 
-  // Entries in use at the pick of an invalidation or command, until they are free again
+  // Entries in use at the pick of an invalidation or a WRITE, until they are
+  // free again. A READ waits for no lookup.
   logic [SLOTS-1:0] owed_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       owed_r <= '0;
-    end else if (item.valid) begin
+    end else if (item.valid && item.item != XL_ITEM_READ) begin
       owed_r <= ~entry_free;
     end else begin
       owed_r <= owed_r & ~entry_free;
