@@ -399,6 +399,22 @@ and branches in every `tkv_xlate_*` unit after the exclusions in
 pick and invalidation control, the lookup pipeline, the miss unit, the
 response entries and the register block run in `make test` as well.
 
+Synthesis of the default build on ASAP7 (`make synth-xlate`) and the same
+build placed and repaired by the flow's post-placement timing repair
+(`make synth-placed-xlate`, two cores), timed at the slow corner with the
+allocator's SDC (1,876 ps, a quarter of the period on every port), on the
+commit that added the done check to the top level:
+
+| Run | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Before placement (`make synth-xlate`) | 77,256 | 6 (2 fakeregfile_128x64, 4 fakeregfile_64x64) | 11,882 | 11,804 | +509.9 | +876.8 | +1,035.4 |
+| Placed and repaired (`make synth-placed-xlate`) | 76,231 placed | 6 | 11,882 | 11,804 | +6.4 | +501.0 | +853.7 |
+
+The unit meets 533 MHz in both. Once placed, the worst path runs from the
+registered R beat's ID through the fill decision into the write enable of a
+way RAM, 27 cells deep, and the pseudo-LRU update of a fill follows it by
+about 36 ps. The run took 4 minutes before placement and 20 minutes placed.
+
 `make model` (apt package rumur, its C compiled with `-O2 -mcx16`) checks
 that no response after an invalidation's done carries an old translation,
 that no key has two live MSHRs or two valid ways, that every lookup is
@@ -428,13 +444,13 @@ own, and do not hold the allocator's release back.
 
 Each item gives what is missing or missed and why.
 
-- The translation unit is feature complete and passes its tests, but it has
-  not been synthesized (`make synth-xlate` and `make synth-placed-xlate`
-  not run), so whether it meets 533 MHz on ASAP7 is not known. Its plan
-  names the take path of the unissued queue and the broadcast decode as the
-  tightest paths. TAG_W 1 is linted but never simulated. Code coverage
-  counts no point in a continuous assignment, which holds much of the unit's
-  logic, so its 100% leaves those conditions unmeasured. The
+- The translation unit meets 533 MHz once placed by only 6.4 ps
+  (`make synth-placed-xlate`), on the path from the R beat's ID through the
+  fill decision into a way RAM's write enable. It has not been routed. TAG_W
+  1 is linted but never simulated. Its code coverage counts no point in a
+  continuous assignment, which holds much of the unit's logic, so its 100%
+  leaves those conditions unmeasured. The done rule's 4-edge bound is
+  checked by the tests and the proof but by no RTL assertion. The
   reference-count and copy-on-write engine and the page-migration DMA are
   not started.
 - 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
