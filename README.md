@@ -403,7 +403,7 @@ Synthesis of the default build on ASAP7 (`make synth-xlate`) and the same
 build placed and repaired by the flow's post-placement timing repair
 (`make synth-placed-xlate`, two cores), timed at the slow corner with the
 allocator's SDC (1,876 ps, a quarter of the period on every port), on the
-commit that added the done check to the top level:
+RTL of 89e158f, which is this commit's:
 
 | Run | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
