@@ -18,7 +18,7 @@ XLATE_TEST_MODULES := test_xlate_basic,test_xlate_review,test_xlate_inval,test_x
 ifeq ($(BUILD),)
 
 .PHONY: test test-model targets sweep sweep-targets coverage coverage-code coverage-xlate coverage-plan
-.PHONY: $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) clean
+.PHONY: $(addprefix test-,$(BUILDS) $(SWEEP_BUILDS)) soak-xlate clean
 
 # The builds are independent, so make -j runs them side by side
 test: $(addprefix test-,$(BUILDS)) test-model
@@ -108,6 +108,10 @@ $(addprefix test-,$(XLATE_BUILDS)): test-%:
 	rm -f $(BUILD_ROOT)/sim_$*/results.xml $(BUILD_ROOT)/sim_$*/targets.txt $(BUILD_ROOT)/sim_$*/coverage.dat
 	$(MAKE) --no-print-directory BUILD=$* sim
 
+# Soak runs of the translation unit's seeded random tests need a build
+soak-xlate:
+	@echo "make soak-xlate needs BUILD, one of $(XLATE_BUILDS), and SEEDS as first:count"; exit 1
+
 clean:
 	rm -rf $(BUILD_ROOT)/coverage $(BUILD_ROOT)/coverage_xlate $(addprefix $(BUILD_ROOT)/sim_,$(BUILDS) $(SWEEP_BUILDS) $(XLATE_BUILDS))
 
@@ -146,6 +150,41 @@ ifneq ($(SHARD),)
 COCOTB_TEST_MODULES := $(SHARD_MODULES)
 COCOTB_RESULTS_FILE := $(RUN_DIR)/results.xml
 endif
+
+# Soak of the seeded random tests of the translation unit, outside CI. Each
+# seed is one simulation of the compiled model in a folder of its own, so a
+# run that stops the simulator loses no other seed, and make -j2 runs two.
+# SEEDS is first:count, and LENGTH multiplies the lookups of every test.
+SEEDS ?= 1000:10
+LENGTH ?= 1
+SOAK_ROOT := $(SIM_BUILD)/soak
+soak_first := $(word 1,$(subst :, ,$(SEEDS)))
+soak_count := $(or $(word 2,$(subst :, ,$(SEEDS))),1)
+SOAK_SEEDS := $(shell seq $(soak_first) $$(( $(soak_first) + $(soak_count) - 1 )))
+SOAK_RUNS := $(addsuffix _x$(LENGTH),$(addprefix seed_,$(SOAK_SEEDS)))
+ifneq ($(SOAK_RUN),)
+RUN_DIR := $(SOAK_ROOT)/$(SOAK_RUN)
+COCOTB_TEST_MODULES := test_xlate_random,test_xlate_errors
+COCOTB_TEST_FILTER := 'test_xlate_random'
+COCOTB_RESULTS_FILE := $(RUN_DIR)/results.xml
+export TKV_XLATE_SEEDS := $(SOAK_SEED):1
+export TKV_XLATE_LENGTH := $(LENGTH)
+export TKV_XLATE_COUNTS := $(RUN_DIR)/counts.txt
+endif
+
+.PHONY: soak-xlate $(addprefix soak-,$(SOAK_RUNS))
+
+soak-xlate: $(addprefix soak-,$(SOAK_RUNS))
+	$(PYTHON) $(DV_DIR)/tb/tkv_xlate_soak.py $(BUILD) $(addprefix $(SOAK_ROOT)/,$(SOAK_RUNS))
+
+# A failing seed must not stop the other seeds, so the run's status is left
+# to the summary, which fails on any failed test or missing result
+$(addprefix soak-,$(SOAK_RUNS)): soak-seed_%_x$(LENGTH): $(SIM_BUILD)/Vtop
+	@test -n "$(filter $(BUILD),$(XLATE_BUILDS))" || { echo "soak-xlate runs the translation unit's builds only ($(XLATE_BUILDS))"; exit 1; }
+	rm -rf $(SOAK_ROOT)/seed_$*_x$(LENGTH)
+	mkdir -p $(SOAK_ROOT)/seed_$*_x$(LENGTH)
+	-$(MAKE) --no-print-directory BUILD=$(BUILD) SOAK_RUN=seed_$*_x$(LENGTH) SOAK_SEED=$* LENGTH=$(LENGTH) sim \
+	  > $(SOAK_ROOT)/seed_$*_x$(LENGTH)/sim.log 2>&1
 ifneq ($(TKV_COVERAGE),0)
 COMPILE_ARGS += --coverage-line
 COCOTB_PLUSARGS += +verilator+coverage+file+$(RUN_DIR)/coverage.dat

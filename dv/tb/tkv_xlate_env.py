@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import bisect
 import functools
 import os
 import random
@@ -41,10 +42,12 @@ from tkv_xlate_model import (
     STATUS_BUSY,
     STATUS_IDLE,
     CmdOp,
+    ErrKind,
     InvKind,
     Lookup,
     ModelError,
     Params,
+    Read,
     Status,
     XlateModel,
     command_word,
@@ -76,6 +79,17 @@ HANG_CYCLES = 5000
 
 # Table bases, one region per sequence with room for the largest table
 TABLE_STRIDE_SHIFT = 24
+
+# Soak runs outside CI. TKV_XLATE_SEEDS=first:count runs every seeded random
+# test once per seed in place of its fixed seed, and TKV_XLATE_LENGTH scales
+# its lookups. TKV_XLATE_COUNTS names a file that gets one line of traffic
+# counts per test.
+SEEDS_VARIABLE = "TKV_XLATE_SEEDS"
+LENGTH_VARIABLE = "TKV_XLATE_LENGTH"
+COUNTS_VARIABLE = "TKV_XLATE_COUNTS"
+
+# Cycles from acceptance through resolve of a lookup picked at once
+RESOLVE_AFTER_ACCEPT = 4
 
 
 def packed(values: list[int], width: int) -> int:
@@ -244,6 +258,7 @@ class XlateEnv:
 
     def __init__(self, dut, seed: int, budget: int):
         self.dut = dut
+        self.seed = seed
         self.build: XlateBuild = current()
         self.params: Params = self.build.params
         self.rng = random.Random(seed)
@@ -268,6 +283,7 @@ class XlateEnv:
         # Reset sequencing. Reset is held from time zero, so no edge sees the
         # random initial state out of reset.
         self.reset_cycles = 3
+        self.resets = 0
         self.in_reset = False
         self.reset_edge: Optional[int] = None
         self.release_cycle: Optional[int] = None
@@ -317,6 +333,7 @@ class XlateEnv:
     async def reset(self, cycles: int = 3) -> None:
         """Synchronous reset, applied at the next falling edge."""
         self.budget += cycles + 10
+        self.resets += 1
         self.reset_cycles = cycles
         await self._wait_release()
 
@@ -963,21 +980,185 @@ class XlateEnv:
         self.dut._log.info("%s on %s: %d lookups answered over %d cycles", self.test_name, self.build.name, len(answered), self.cycle)
         if answered:
             self.dut._log.info("ports with lookups in flight, %s", format_overlap(self.port_contention()))
-        if counters:
-            await self.check_counters()
+        named = await self.check_counters() if counters else None
+        self.report_traffic(named)
         self.check_figures()
 
+    # Traffic counts
 
-def xlate_test(**options):
-    """cocotb test that files its figures under its own name."""
+    def mshrs_held(self) -> list[int]:
+        """Reads held in every cycle, from the cycle that presents a read on
+        AR to the cycle of its R beat. An MSHR allocated but not yet presented
+        is not seen at the ports, so this is a lower bound on busy MSHRs."""
+        held = [0] * (self.cycle + 2)
+        resets = [inv.accept_edge for inv in self.model.invalidations if inv.op == "RESET"]
+        for read in self.model.reads:
+            start = read.present_cycle if read.present_cycle is not None else read.ar_edge
+            # A read that a reset dropped is held until the reset
+            end = read.r_edge
+            if end is None:
+                end = min((edge for edge in resets if edge > read.ar_edge), default=self.cycle)
+            for cycle in range(max(start, 0), min(end, self.cycle) + 1):
+                held[cycle] += 1
+        return held
+
+    def traffic_counts(self, counters: Optional[dict[str, int]] = None) -> dict[str, int]:
+        """What the traffic reached, counted from the ports and the model's
+        judgement of every response."""
+        model = self.model
+        params = self.params
+        answered = [t for t in self.history if t.taken_cycle is not None and t.lookup is not None]
+        counts: dict[str, int] = {"answered": len(answered), "discarded": sum(1 for t in self.history if t.discarded)}
+        for status in Status:
+            counts[status.name.lower()] = sum(1 for t in answered if t.status == status)
+
+        # Misses are the lookups that a beat of their pair answered. Each is
+        # put on the first beat of its pair after its acceptance, and a beat
+        # that answers several of them merged the others.
+        by_read: dict[int, list[Ticket]] = {}
+        missed: dict[int, Read] = {}
+        for ticket in answered:
+            if ticket.lookup.from_read is None or ticket.status not in (Status.OK, Status.NOT_MAPPED, Status.BUS_ERROR):
+                continue
+            beats = [
+                read
+                for address in model.legal_addresses(ticket.lookup)
+                for read in model.reads_by_address.get(address, [])
+                if read.r_edge is not None and ticket.accept_cycle < read.r_edge < ticket.shown_cycle
+            ]
+            if not beats:
+                continue
+            first = min(beats, key=lambda read: read.r_edge)
+            by_read.setdefault(first.serial, []).append(ticket)
+            missed[id(ticket)] = first
+        counts["reads"] = len(model.reads)
+        counts["missed"] = len(missed)
+        counts["merged"] = sum(len(group) - 1 for group in by_read.values())
+
+        # A lookup answered from a read presented after its acceptance, while
+        # every MSHR held a read from its acceptance through its resolve, can
+        # only have waited unissued
+        held = self.mshrs_held()
+        full = [count >= params.num_mshr for count in held]
+        unissued = 0
+        for ticket in answered:
+            read = missed.get(id(ticket))
+            if read is None or read.present_cycle is None or read.present_cycle <= ticket.accept_cycle:
+                continue
+            window = range(ticket.accept_cycle, min(ticket.accept_cycle + RESOLVE_AFTER_ACCEPT, self.cycle) + 1)
+            if all(full[cycle] for cycle in window):
+                unissued += 1
+        counts["unissued"] = unissued
+        counts["all_mshr_cycles"] = sum(full)
+        counts["most_held"] = max(held) if held else 0
+
+        # Invalidations accepted while a read of a pair they cover was
+        # outstanding, and the lookups that such a read answered
+        invalidations = sorted((inv for inv in model.invalidations if inv.op != "RESET"), key=lambda inv: inv.accept_edge)
+        edges = [inv.accept_edge for inv in invalidations]
+        raced: set[int] = set()
+        for read in model.reads:
+            if read.r_edge is None:
+                continue
+            during = invalidations[bisect.bisect_left(edges, read.ar_edge) : bisect.bisect_right(edges, read.r_edge)]
+            if any(inv.covers(seq, 2 * pair) for inv in during for seq, pair in read.keys):
+                raced.add(read.serial)
+        counts["raced_reads"] = len(raced)
+        counts["raced_answers"] = sum(len(by_read.get(serial, [])) for serial in raced)
+        for op in ("PAIR", "SEQ", "ALL", "WRITE"):
+            counts[f"inv_{op.lower()}"] = sum(1 for inv in invalidations if inv.op == op)
+        counts["resets"] = self.resets
+
+        # Error beats by kind
+        for kind in (ErrKind.SLVERR, ErrKind.DECERR, ErrKind.EXOKAY, ErrKind.NO_LAST, ErrKind.BAD_ID):
+            counts[f"beat_{kind.name.lower()}"] = self.axi.beats_of(kind)
+
+        if counters is not None:
+            for name in ("hit", "miss", "merge", "bus_error"):
+                counts[f"cnt_{name}"] = counters[name]
+        return counts
+
+    def report_traffic(self, counters: Optional[dict[str, int]] = None) -> dict[str, int]:
+        counts = self.traffic_counts(counters)
+        text = " ".join(f"{name}={value}" for name, value in counts.items())
+        self.dut._log.info("traffic of %s, seed %d: %s", self.test_name, self.seed, text)
+        path = os.environ.get(COUNTS_VARIABLE)
+        if path:
+            with open(path, "a", encoding="ascii") as output:
+                output.write(f"{self.test_name}\t{self.build.name}\t{self.seed}\t{self.cycle}\t{text}\n")
+        return counts
+
+
+def soak_seeds() -> Optional[list[int]]:
+    """The seeds of TKV_XLATE_SEEDS (first:count, or one seed), or None."""
+    text = os.environ.get(SEEDS_VARIABLE, "").strip()
+    if not text:
+        return None
+    first, _, count = text.partition(":")
+    try:
+        seeds = list(range(int(first, 0), int(first, 0) + (int(count) if count else 1)))
+    except ValueError as error:
+        raise ValueError(f"{SEEDS_VARIABLE}={text!r} is not first:count") from error
+    if not seeds:
+        raise ValueError(f"{SEEDS_VARIABLE}={text!r} names no seed")
+    return seeds
+
+
+def soak_length() -> int:
+    """Factor on the lookups of the seeded random tests, 1 unless TKV_XLATE_LENGTH is set."""
+    text = os.environ.get(LENGTH_VARIABLE, "").strip()
+    factor = int(text) if text else 1
+    if factor < 1:
+        raise ValueError(f"{LENGTH_VARIABLE}={text!r} must be a whole number of at least 1")
+    return factor
+
+
+def with_seed(error: BaseException, seed: int) -> BaseException:
+    message = f"seed {seed}: {error}"
+    try:
+        return type(error)(message)
+    except TypeError:
+        return TestbenchError(message)
+
+
+def xlate_test(seed: Optional[int] = None, **options):
+    """cocotb test that files its figures under its own name. A test given a
+    seed takes it as its second argument, and under TKV_XLATE_SEEDS it runs
+    once per soak seed instead, with the seed in its name and in the message
+    of every failure."""
 
     def wrap(function):
-        @functools.wraps(function)
-        async def run(dut):
-            XlateEnv.test_name = function.__name__
-            await function(dut)
+        name = function.__name__
+        if seed is None:
 
-        return cocotb.test(**options)(run)
+            @functools.wraps(function)
+            async def run(dut):
+                XlateEnv.test_name = name
+                await function(dut)
+
+            return cocotb.test(**options)(run)
+
+        seeds = soak_seeds()
+        if seeds is None:
+
+            @functools.wraps(function)
+            async def fixed(dut):
+                XlateEnv.test_name = name
+                await function(dut, seed)
+
+            return cocotb.test(**options)(fixed)
+
+        async def soaked(dut, seed):
+            XlateEnv.test_name = f"{name} seed {seed}"
+            try:
+                await function(dut, seed)
+            except Exception as error:
+                raise with_seed(error, seed) from error
+
+        soaked.__name__ = soaked.__qualname__ = name
+        soaked.__doc__ = function.__doc__
+        soaked.__module__ = function.__module__
+        return cocotb.test(**options)(cocotb.parametrize(seed=seeds)(soaked))
 
     return wrap
 

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from test_xlate_review import reads_of
-from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, xlate_test
+from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, soak_length, xlate_test
 from tkv_xlate_model import (
     ERR_DROPPED_MAX,
     ERR_LOG_DEPTH,
@@ -125,18 +125,19 @@ async def test_xlate_error_log_overflow(dut):
     await env.finish()
 
 
-@xlate_test()
-async def test_xlate_random_errors(dut):
+@xlate_test(seed=34)
+async def test_xlate_random_errors(dut, seed):
     """Lookups under every fault at random rates, checked against the model."""
-    env = await XlateEnv.create(dut, seed=34, budget=120000)
-    rng = random.Random(34)
+    lookups = 1500 * soak_length()
+    env = await XlateEnv.create(dut, seed=seed, budget=80 * lookups)
+    rng = random.Random(seed)
     fill_tables(env, (1, 2), 48, rng)
     await env.start({1: 48, 2: 40})
     config = env.axi.config
     config.slverr_rate, config.decerr_rate, config.exokay_rate, config.no_last_rate = 0.03, 0.03, 0.01, 0.02
     config.bad_id_rate = 0.002
     config.arready_probability = 0.7
-    await random_traffic(env, TrafficMix(lookups=1500, sequences=(1, 2)), rng)
+    await random_traffic(env, TrafficMix(lookups=lookups, sequences=(1, 2)), rng)
     await env.settle()
     config.slverr_rate = config.decerr_rate = config.exokay_rate = config.no_last_rate = config.bad_id_rate = 0.0
     await env.cycles(20)

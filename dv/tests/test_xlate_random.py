@@ -7,7 +7,7 @@ import random
 import cocotb
 
 from tkv_xlate_config import current
-from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, xlate_test
+from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, soak_length, xlate_test
 from tkv_xlate_model import CmdOp, InvKind
 
 SEQUENCES = (1, 2, 3, 5)
@@ -34,45 +34,55 @@ async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tu
     await env.finish()
 
 
-@xlate_test()
-async def test_xlate_random_mixed(dut):
-    lookups = current().random_lookups
-    await run_mixed(dut, 41, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), 0.8, (2, 20))
+@xlate_test(seed=41)
+async def test_xlate_random_mixed(dut, seed):
+    lookups = current().random_lookups * soak_length()
+    await run_mixed(dut, seed, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), 0.8, (2, 20))
 
 
-@xlate_test()
-async def test_xlate_random_heavy_invalidation(dut):
-    mix = TrafficMix(lookups=1500, sequences=SEQUENCES, blocks=BLOCKS, remap_rate=0.08, pair_inv_rate=0.05, seq_inv_rate=0.02, all_inv_rate=0.01)
-    await run_mixed(dut, 42, mix, 0.5, (1, 40))
+@xlate_test(seed=42)
+async def test_xlate_random_heavy_invalidation(dut, seed):
+    mix = TrafficMix(
+        lookups=1500 * soak_length(),
+        sequences=SEQUENCES,
+        blocks=BLOCKS,
+        remap_rate=0.08,
+        pair_inv_rate=0.05,
+        seq_inv_rate=0.02,
+        all_inv_rate=0.01,
+    )
+    await run_mixed(dut, seed, mix, 0.5, (1, 40))
 
 
-@xlate_test()
-async def test_xlate_random_slow_memory(dut):
+@xlate_test(seed=43)
+async def test_xlate_random_slow_memory(dut, seed):
     """Long reads and rare ARREADY, so misses queue unissued behind busy MSHRs."""
-    mix = TrafficMix(lookups=1200, sequences=SEQUENCES, blocks=BLOCKS, gap=(0, 1), ready=(0.1, 0.9))
-    await run_mixed(dut, 43, mix, 0.2, (50, 200))
+    mix = TrafficMix(lookups=1200 * soak_length(), sequences=SEQUENCES, blocks=BLOCKS, gap=(0, 1), ready=(0.1, 0.9))
+    await run_mixed(dut, seed, mix, 0.2, (50, 200))
 
 
-@xlate_test()
-async def test_xlate_random_in_order_memory(dut):
-    env = await XlateEnv.create(dut, seed=44, budget=60000)
-    rng = random.Random(44)
+@xlate_test(seed=44)
+async def test_xlate_random_in_order_memory(dut, seed):
+    lookups = 1200 * soak_length()
+    env = await XlateEnv.create(dut, seed=seed, budget=40 * lookups + 12000)
+    rng = random.Random(seed)
     await bring_up(env, rng)
     env.axi.config.out_of_order = False
     env.axi.config.sample_at_ar = False
-    await random_traffic(env, TrafficMix(lookups=1200, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
+    await random_traffic(env, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
     await env.settle()
     await env.finish()
 
 
-@xlate_test()
-async def test_xlate_random_commands(dut):
+@xlate_test(seed=45)
+async def test_xlate_random_commands(dut, seed):
     """Directory WRITEs, READs and INVALIDATE commands from APB between
     bursts of traffic, with remaps done through them."""
-    env = await XlateEnv.create(dut, seed=45, budget=120000)
-    rng = random.Random(45)
+    bursts = 20 * soak_length()
+    env = await XlateEnv.create(dut, seed=seed, budget=6000 * bursts)
+    rng = random.Random(seed)
     await bring_up(env, rng)
-    for _ in range(20):
+    for _ in range(bursts):
         await random_traffic(env, TrafficMix(lookups=80, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
         seq = rng.choice(SEQUENCES)
         choice = rng.randrange(4)
@@ -90,15 +100,15 @@ async def test_xlate_random_commands(dut):
     await env.finish()
 
 
-@xlate_test()
-async def test_xlate_reset_under_traffic(dut):
+@xlate_test(seed=46)
+async def test_xlate_reset_under_traffic(dut, seed):
     """Resets at random points of random traffic, each followed by a fresh
     directory. Lookups in flight at the reset get no response."""
-    build = current()
-    env = await XlateEnv.create(dut, seed=46, budget=200000)
-    rng = random.Random(46)
+    rounds = current().reset_rounds * soak_length()
+    env = await XlateEnv.create(dut, seed=seed, budget=200000 * soak_length())
+    rng = random.Random(seed)
     await bring_up(env, rng)
-    for round_index in range(build.reset_rounds):
+    for round_index in range(rounds):
         env.axi.config.latency = (1, rng.choice((5, 30, 120)))
         env.axi.config.arready_probability = rng.uniform(0.3, 1.0)
         traffic = random_traffic(env, TrafficMix(lookups=400, sequences=SEQUENCES, blocks=BLOCKS), rng, disabled=(7,))
