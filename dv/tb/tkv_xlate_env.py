@@ -395,7 +395,7 @@ class XlateEnv:
         except Exception as error:
             if self.error is None:
                 self.error = error
-            self.dut._log.error("%s", error)
+            self.dut._log.error("seed %d: %s", self.seed, error)
 
     async def _loop(self) -> None:
         dut = self.dut
@@ -972,7 +972,7 @@ class XlateEnv:
                         f"not after {older.describe()} accepted at {older.accept_cycle} and shown at {older.shown_cycle}"
                     )
 
-    async def finish(self, counters: bool = True) -> None:
+    async def finish(self, counters: bool = True, reach: Optional[dict[str, int]] = None) -> None:
         await self.settle()
         self.raise_error()
         self.check_hit_order()
@@ -981,7 +981,10 @@ class XlateEnv:
         if answered:
             self.dut._log.info("ports with lookups in flight, %s", format_overlap(self.port_contention()))
         named = await self.check_counters() if counters else None
-        self.report_traffic(named)
+        counts = self.report_traffic(named)
+        short = [f"{name} {counts[name]} (at least {least})" for name, least in (reach or {}).items() if counts[name] < least]
+        if short:
+            self.fail(f"{self.test_name} on {self.build.name}: the traffic fell short of what the test is for: " + ", ".join(short))
         self.check_figures()
 
     # Traffic counts

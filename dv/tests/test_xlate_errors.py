@@ -141,7 +141,8 @@ async def test_xlate_random_errors(dut, seed):
     await env.settle()
     config.slverr_rate = config.decerr_rate = config.exokay_rate = config.no_last_rate = config.bad_id_rate = 0.0
     await env.cycles(20)
-    await env.finish()
+    faults = ("beat_slverr", "beat_decerr", "beat_exokay", "beat_no_last", "beat_bad_id", "bus_error")
+    await env.finish(reach=dict.fromkeys(faults, 1))
 
 
 async def fill_log(env: XlateEnv) -> None:

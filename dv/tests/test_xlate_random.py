@@ -23,7 +23,7 @@ async def bring_up(env: XlateEnv, rng: random.Random, disabled: tuple[int, ...] 
     await env.write_ctrl(True, arcache=rng.randrange(16), arprot=rng.randrange(8))
 
 
-async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tuple[int, int]) -> None:
+async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tuple[int, int], reach: dict[str, int]) -> None:
     env = await XlateEnv.create(dut, seed=seed, budget=40 * mix.lookups + 20000)
     rng = random.Random(seed)
     await bring_up(env, rng)
@@ -31,17 +31,21 @@ async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tu
     env.axi.config.latency = latency
     await random_traffic(env, mix, rng, disabled=(7,))
     await env.settle()
-    await env.finish()
+    await env.finish(reach=reach)
 
 
 @xlate_test(seed=41)
 async def test_xlate_random_mixed(dut, seed):
+    """Lookups on every port with remaps, appends and every kind of
+    invalidation, so misses merge and invalidations race reads in flight."""
     lookups = current().random_lookups * soak_length()
-    await run_mixed(dut, seed, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), 0.8, (2, 20))
+    await run_mixed(dut, seed, TrafficMix(lookups=lookups, sequences=SEQUENCES, blocks=BLOCKS), 0.8, (2, 20), {"cnt_merge": 1, "raced_reads": 1})
 
 
 @xlate_test(seed=42)
 async def test_xlate_random_heavy_invalidation(dut, seed):
+    """Remaps and invalidations several times as often, so that many
+    invalidations race reads in flight."""
     mix = TrafficMix(
         lookups=1500 * soak_length(),
         sequences=SEQUENCES,
@@ -51,18 +55,19 @@ async def test_xlate_random_heavy_invalidation(dut, seed):
         seq_inv_rate=0.02,
         all_inv_rate=0.01,
     )
-    await run_mixed(dut, seed, mix, 0.5, (1, 40))
+    await run_mixed(dut, seed, mix, 0.5, (1, 40), {"raced_reads": 1})
 
 
 @xlate_test(seed=43)
 async def test_xlate_random_slow_memory(dut, seed):
     """Long reads and rare ARREADY, so misses queue unissued behind busy MSHRs."""
     mix = TrafficMix(lookups=1200 * soak_length(), sequences=SEQUENCES, blocks=BLOCKS, gap=(0, 1), ready=(0.1, 0.9))
-    await run_mixed(dut, seed, mix, 0.2, (50, 200))
+    await run_mixed(dut, seed, mix, 0.2, (50, 200), {"unissued": 1})
 
 
 @xlate_test(seed=44)
 async def test_xlate_random_in_order_memory(dut, seed):
+    """Beats in AR order, with the table read when the beat is sent."""
     lookups = 1200 * soak_length()
     env = await XlateEnv.create(dut, seed=seed, budget=40 * lookups + 12000)
     rng = random.Random(seed)
@@ -121,4 +126,4 @@ async def test_xlate_reset_under_traffic(dut, seed):
         await env.settle()
         discarded = sum(1 for t in env.history if t.discarded)
         dut._log.info("reset round %d: %d accepted lookups discarded so far", round_index, discarded)
-    await env.finish()
+    await env.finish(reach={"discarded": 1})
