@@ -165,7 +165,7 @@ SOAK_RUNS := $(addsuffix _x$(LENGTH),$(addprefix seed_,$(SOAK_SEEDS)))
 ifneq ($(SOAK_RUN),)
 RUN_DIR := $(SOAK_ROOT)/$(SOAK_RUN)
 COCOTB_TEST_MODULES := test_xlate_random,test_xlate_errors
-COCOTB_TEST_FILTER := 'test_xlate_random'
+COCOTB_TEST_FILTER := '\.test_xlate_random_|\.test_xlate_reset_under_traffic'
 COCOTB_RESULTS_FILE := $(RUN_DIR)/results.xml
 export TKV_XLATE_SEEDS := $(SOAK_SEED):1
 export TKV_XLATE_LENGTH := $(LENGTH)

@@ -291,6 +291,12 @@ class AxiReadSubordinate:
         # R channel, taken in the cycle it is shown since RREADY is high
         beat = self.beat
         if beat is not None:
+            # A stray beat is drawn before the cycle's AR handshake is seen.
+            # One that names the ID handshaken in its own cycle answers that
+            # read, because a beat names every MSHR whose AR handshake was at
+            # or before its own.
+            if beat.read is None and beat.rid in self.reads and self.reads[beat.rid].ar_cycle == cycle:
+                beat.read = self.reads[beat.rid]
             if beat.read is not None:
                 del self.reads[beat.read.arid]
                 self.last_beat[beat.read.arid] = cycle
