@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from test_xlate_review import reads_of
+from tkv_xlate_config import current
 from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, soak_length, xlate_test
 from tkv_xlate_model import (
     ERR_DROPPED_MAX,
@@ -143,6 +144,42 @@ async def test_xlate_random_errors(dut, seed):
     await env.cycles(20)
     faults = ("beat_slverr", "beat_decerr", "beat_exokay", "beat_no_last", "beat_bad_id", "bus_error")
     await env.finish(reach=dict.fromkeys(faults, 1))
+
+
+async def run_random_errors(dut, seed: int) -> None:
+    env = await XlateEnv.create(dut, seed=seed, budget=120000)
+    rng = random.Random(seed)
+    fill_tables(env, (1, 2), 48, rng)
+    await env.start({1: 48, 2: 40})
+    config = env.axi.config
+    config.slverr_rate, config.decerr_rate, config.exokay_rate, config.no_last_rate = 0.03, 0.03, 0.01, 0.02
+    config.bad_id_rate = 0.002
+    config.arready_probability = 0.7
+    await random_traffic(env, TrafficMix(lookups=1500, sequences=(1, 2)), rng)
+    await env.settle()
+    await env.finish()
+
+
+# Known failures found by soak seeds, each registered on its own build only.
+# The unit reads a pair a second time while its first read is outstanding
+# and no invalidation covers the pair, as in the known failures of the random
+# traffic tests.
+if current().name == "xl_small":
+
+    @xlate_test(expect_fail=True)
+    async def test_xlate_known_second_read_errors_seed_1003(dut):
+        """Known failure on xl_small at cycle 3760, a second read of pair 14
+        of sequence 2 (0x2000070) while ARID 0 from AR edge 3754 is outstanding."""
+        await run_random_errors(dut, 1003)
+
+
+if current().name == "xl_mid":
+
+    @xlate_test(expect_fail=True)
+    async def test_xlate_known_second_read_errors_seed_1012(dut):
+        """Known failure on xl_mid at cycle 1249, a second read of pair 11
+        of sequence 2 (0x2000058) while ARID 0 from AR edge 1244 is outstanding."""
+        await run_random_errors(dut, 1012)
 
 
 async def fill_log(env: XlateEnv) -> None:
