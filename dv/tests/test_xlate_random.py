@@ -24,7 +24,8 @@ async def bring_up(env: XlateEnv, rng: random.Random, disabled: tuple[int, ...] 
 
 
 async def run_mixed(dut, seed: int, mix: TrafficMix, arready: float, latency: tuple[int, int], reach: dict[str, int]) -> None:
-    env = await XlateEnv.create(dut, seed=seed, budget=40 * mix.lookups + 20000)
+    # The budget grows with a soak's length, because slow memory takes more than 40 cycles a lookup on one port
+    env = await XlateEnv.create(dut, seed=seed, budget=(40 * mix.lookups + 20000) * soak_length())
     rng = random.Random(seed)
     await bring_up(env, rng)
     env.axi.config.arready_probability = arready
