@@ -1071,3 +1071,19 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
        is always enough.
      - ``test_xlate_random_slow_memory`` on ``xl_default`` (seed 43), and
        ``test_unissued_every_slot_with_merges`` in ``dv/unit/xlate_miss``
+   * - X13
+     - Many-seed runs of the random tests saw a pair read a second time
+       while its first read was outstanding, after a SEQ of another
+       sequence. That SEQ had wrapped its sequence's generation, which does
+       what ALL does and makes every MSHR stale, so the second read is the
+       unit's designed behaviour. The interface's rule of covering
+       invalidations left the wrap out, so the testbench took the read for a
+       fault (xl_small seeds 1003 and 1011, xl_mid seeds 1012 and 1029).
+     - Low
+     - The interface counts a SEQ or WRITE that wraps a generation as
+       covering every pair, and the reference model does the same. No RTL
+       change.
+     - ``test_xlate_second_read_after_wrap_*`` (one per seed),
+       ``test_wrap_allows_second_read`` and
+       ``test_sequence_invalidation_of_another_sequence_keeps_one_read`` in
+       ``dv/model/test_xlate_model.py``

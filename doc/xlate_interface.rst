@@ -390,8 +390,9 @@ Legal answers
 ~~~~~~~~~~~~~
 
 An invalidation covers a lookup of sequence ``s`` and block ``b`` when it is
-an ALL, a SEQ or directory WRITE of ``s``, or a PAIR of ``s`` and a block
-whose pair is ``b >> 1``. Let a lookup ``L`` be accepted at edge ``a``, with
+an ALL, a SEQ or directory WRITE of ``s``, a SEQ or directory WRITE of any
+sequence that wraps that sequence's generation to 0 (it does what ALL does),
+or a PAIR of ``s`` and a block whose pair is ``b >> 1``. Let a lookup ``L`` be accepted at edge ``a``, with
 its response first valid at edge ``v`` and taken at edge ``h``. Number the
 covering invalidations in acceptance order, invalidation ``k`` accepted at
 edge ``t_k`` and done at edge ``d_k``, the edge that samples ``o_inv_done``

@@ -1172,3 +1172,45 @@ def test_freed_mshr_index_taken_again_does_not_carry_old_waiters(bench):
     with pytest.raises(ModelError):
         m.take_response(a + 18, 1, 1)
     assert matched.from_read is None
+
+
+def test_sequence_invalidation_of_another_sequence_keeps_one_read():
+    """SEQs of sequence 5 that do not wrap its generation cover no pair of
+    sequence 2, so its outstanding read stays the only one."""
+    b = Bench(Params(gen_w=2))
+    b.directory(2, 0x4000, 64)
+    b.directory(5, 0x8000, 64)
+    b.lookup(0, 1, 2, 0)
+    b.ar(0, 0x4000)
+
+    def seq_invalidation(seq: int) -> None:
+        b.step()
+        b.model.accept_invalidation(b.edge, InvKind.SEQ, seq, 0)
+        b.step(3)
+        b.model.inv_done(b.edge)
+
+    # Generation of sequence 5 goes 1, 2, 3, so no pair of sequence 2 is covered yet
+    for _ in range(2):
+        seq_invalidation(5)
+    b.lookup(0, 2, 2, 1)
+    with pytest.raises(ModelError):
+        b.ar(1, 0x4000)
+
+
+def test_wrap_allows_second_read():
+    """A SEQ that takes its sequence's generation back to 0 does what ALL
+    does, so the read outstanding for another sequence is stale and a lookup
+    after it may read the pair again."""
+    b = Bench(Params(gen_w=2))
+    b.directory(2, 0x4000, 64)
+    b.directory(5, 0x8000, 64)
+    b.lookup(0, 1, 2, 0)
+    b.ar(0, 0x4000)
+    for _ in range(3):
+        b.step()
+        b.model.accept_invalidation(b.edge, InvKind.SEQ, 5, 0)
+        b.step(3)
+        b.model.inv_done(b.edge)
+    # The third SEQ takes the generation from 3 to 0, which covers every pair
+    b.lookup(0, 2, 2, 1)
+    b.ar(1, 0x4000)

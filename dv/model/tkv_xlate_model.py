@@ -291,9 +291,12 @@ class Invalidation:
     # For the done figure: last handshake of the lookups accepted before it
     # that were answered before its done
     older_handshake: Optional[int] = None
+    # A SEQ or WRITE that takes its sequence's generation from the top back
+    # to 0, which does what ALL does
+    wraps: bool = False
 
     def covers(self, seq: int, block: int) -> bool:
-        if self.op in ("RESET", "ALL"):
+        if self.op in ("RESET", "ALL") or self.wraps:
             return True
         if self.op in ("SEQ", "WRITE"):
             return seq == self.seq
@@ -303,6 +306,8 @@ class Invalidation:
         what = {"PAIR": f"PAIR ({self.seq}, {self.block})", "SEQ": f"SEQ {self.seq}", "WRITE": f"WRITE {self.seq}"}.get(
             self.op, self.op
         )
+        if self.wraps:
+            what += " (its generation wraps, so it covers every pair)"
         done = "not done" if self.done_edge is None else f"done at edge {self.done_edge}"
         return f"invalidation {self.index} {what} from the {self.source}, accepted at edge {self.accept_edge}, {done}"
 
@@ -568,13 +573,14 @@ class XlateModel:
         if self.in_progress is not None:
             raise ModelError(f"an invalidation accepted at edge {edge} while {self.in_progress.describe()} is in progress")
         inv = Invalidation(len(self.invalidations), op, edge, source, seq & mask(params.seq_w), block & mask(params.block_w), entry)
+        if op in ("SEQ", "WRITE"):
+            self.generation[inv.seq] = (self.generation[inv.seq] + 1) & mask(params.gen_w)
+            inv.wraps = self.generation[inv.seq] == 0
         self.invalidations.append(inv)
         self.in_progress = inv
         for lookup in self.pending.values():
             if lookup.shown_edge is None and inv.covers(lookup.seq, lookup.block):
                 lookup.last = inv.index
-        if op in ("SEQ", "WRITE"):
-            self.generation[inv.seq] = (self.generation[inv.seq] + 1) & mask(params.gen_w)
         if op == "WRITE":
             self.directory[inv.seq] = entry
             self.written.add(inv.seq)

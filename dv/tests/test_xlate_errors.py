@@ -160,25 +160,25 @@ async def run_random_errors(dut, seed: int) -> None:
     await env.finish()
 
 
-# Known failures found by soak seeds, each registered on its own build only.
-# The unit reads a pair a second time while its first read is outstanding
-# and no invalidation covers the pair, as in the known failures of the random
-# traffic tests.
+# Seeds of the soak runs that read a pair a second time after a SEQ of
+# another sequence wrapped its generation, which covers every pair. Each runs
+# on the build that found it only, because another build draws other traffic
+# from the seed.
 if current().name == "xl_small":
 
-    @xlate_test(expect_fail=True)
-    async def test_xlate_known_second_read_errors_seed_1003(dut):
-        """Known failure on xl_small at cycle 3760, a second read of pair 14
-        of sequence 2 (0x2000070) while ARID 0 from AR edge 3754 is outstanding."""
+    @xlate_test()
+    async def test_xlate_second_read_after_wrap_errors_seed_1003(dut):
+        """On xl_small at cycle 3760, a second read of pair 14 of sequence 2
+        (0x2000070) while ARID 0 from AR edge 3754 is outstanding."""
         await run_random_errors(dut, 1003)
 
 
 if current().name == "xl_mid":
 
-    @xlate_test(expect_fail=True)
-    async def test_xlate_known_second_read_errors_seed_1012(dut):
-        """Known failure on xl_mid at cycle 1249, a second read of pair 11
-        of sequence 2 (0x2000058) while ARID 0 from AR edge 1244 is outstanding."""
+    @xlate_test()
+    async def test_xlate_second_read_after_wrap_errors_seed_1012(dut):
+        """On xl_mid at cycle 1249, a second read of pair 11 of sequence 2
+        (0x2000058) while ARID 0 from AR edge 1244 is outstanding."""
         await run_random_errors(dut, 1012)
 
 

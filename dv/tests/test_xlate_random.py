@@ -130,25 +130,26 @@ async def test_xlate_reset_under_traffic(dut, seed):
     await env.finish(reach={"discarded": 1})
 
 
-# Known failures found by soak seeds. Each fails early, at the cycle given,
-# when the unit reads a pair a second time while its first read is
-# outstanding and no invalidation covers the pair. In both, a miss of the
-# pair waited unissued behind busy MSHRs, its read went out, a SEQ
-# invalidation of another sequence was accepted, and a later lookup of the
-# other block of the pair started a second read.
+# In both runs below a miss of a pair waited unissued behind busy MSHRs, its
+# read went out, a SEQ of another sequence that wrapped its generation was
+# accepted, and a later lookup of the other block of the pair read it again.
+# The testbench once took that second read for a fault, because it did not
+# count a wrap as covering every pair.
 
 HEAVY_INVALIDATION = TrafficMix(
     lookups=1500, sequences=SEQUENCES, blocks=BLOCKS, remap_rate=0.08, pair_inv_rate=0.05, seq_inv_rate=0.02, all_inv_rate=0.01
 )
 
 
-# Registered on its own build only, because another build runs other traffic
-# from the seed and passes, which expect_fail counts as a failure
+# Seeds of the soak runs that read a pair a second time after a SEQ of
+# another sequence wrapped its generation, which covers every pair. Each runs
+# on the build that found it only, because another build draws other traffic
+# from the seed.
 if current().name == "xl_small":
 
-    @xlate_test(expect_fail=True)
-    async def test_xlate_known_second_read_heavy_invalidation_seed_1011(dut):
-        """Known failure on xl_small at cycle 3969. Lookups (3, 12) at 3906 and
+    @xlate_test()
+    async def test_xlate_second_read_after_wrap_heavy_invalidation_seed_1011(dut):
+        """On xl_small at cycle 3969. Lookups (3, 12) at 3906 and
         (3, 13) at 3915 on port 0, read of pair 6 with ARID 0 at AR edge 3940,
         SEQ 5 accepted at 3943, and a second read of 0x3000030 at 3969."""
         await run_mixed(dut, 1011, HEAVY_INVALIDATION, 0.5, (1, 40), {})
@@ -156,9 +157,9 @@ if current().name == "xl_small":
 
 if current().name == "xl_mid":
 
-    @xlate_test(expect_fail=True)
-    async def test_xlate_known_second_read_mixed_seed_1029(dut):
-        """Known failure on xl_mid at cycle 2519. Lookups (3, 5) at 2503 and
+    @xlate_test()
+    async def test_xlate_second_read_after_wrap_mixed_seed_1029(dut):
+        """On xl_mid at cycle 2519. Lookups (3, 5) at 2503 and
         (3, 4) at 2507 on port 1, read of pair 2 with ARID 5 at AR edge 2514,
         SEQ 5 accepted at 2513, and a second read of 0x3000010 at 2519."""
         mix = TrafficMix(lookups=current().random_lookups, sequences=SEQUENCES, blocks=BLOCKS)
