@@ -506,3 +506,27 @@ models and the macro models of ``rtl/models``. Every flop and macro word
 starts from X, and the environment checks that ``o_req_ready``,
 ``o_rsp_valid``, ``o_irq``, ``o_pready`` and ``o_pslverr`` are known in every
 reset cycle after the first and in the first cycle out of reset.
+
+Translation unit
+----------------
+
+The translation unit's tests are written from ``xlate_interface.rst`` alone.
+The reference model keeps the set of legal answers of every lookup, the
+AXI4 subordinate checks every AR and R cycle and injects the faults of the
+interface, and each figure is judged in the test that measures it. The
+random tests run on fixed seeds in ``make test``. ``make -C dv soak-xlate
+BUILD=<build> SEEDS=first:count`` runs them on other seeds outside CI, each
+run in a folder of its own with its seed in every failure message, and
+``LENGTH=n`` makes every run n times longer. A run also fails when its
+traffic misses what the test is for (unissued misses, merges, invalidations
+racing reads, error beats of every kind, lookups discarded by reset).
+
+Thirty seeds of each random test on ``xl_small`` and ``xl_mid`` and fifteen
+on ``xl_default``, and two seeds five times longer on each, found one fault
+of the testbench's subordinate (a stray beat on an ID whose AR was in the
+same cycle), fixed, and four runs in which a pair was read a second time
+after a SEQ of another sequence wrapped its generation. That read is
+allowed, because a wrap does what ALL does, and the interface and the model
+now say so (review row X13). Three runs with other seeds did not reach every
+kind of error beat, so their traffic check failed. The fixed seeds do reach
+every kind.

@@ -116,6 +116,7 @@ mutants were not run again on it.
 | `make pnr` | Place and route at 2^14 pages, one run a unit (`pnr-<unit>`, `PNR_CORES` sets the cores), and the table of their figures (`pnr-table`), which fails when a unit misses a target, outside CI |
 | `make gls` | The small build synthesized by the flow and one top-level test on its netlist in Icarus, outside CI |
 | `make model` | The two Murphi models of the translation unit's protocol, outside CI |
+| `make -C dv soak-xlate BUILD=<xl build> SEEDS=first:count` | The translation unit's random tests on other seeds (`LENGTH=n` makes each run n times longer), outside CI |
 | `make -C dv sweep` | The 27 corners of the parameter ranges, outside CI (`make -C dv -k -j2 sweep COMPILE_JOBS=1`, then `make -C dv sweep-targets`) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and
