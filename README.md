@@ -190,7 +190,7 @@ unsized gates and are kept as a second figure.
 
 | Build | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2^14 pages, before placement (`make synth-pnr`) | 198,589 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 27,519 | 22,327 | +201.7 | +561.1 | +968.0 |
+| 2^14 pages, before placement (`make synth-pnr`), this commit's RTL | 204,271 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 28,275 | 23,146 | +253.2 | +490.7 | +960.6 |
 | 2^14 pages, after the resizer (`make synth-resized-pnr`) | 197,610 placed | 12 | 27,588 | 22,335 | -1,356.9 | -1,808.9 | +449.4 |
 | 2^14 pages, placed and repaired (`make synth-placed-pnr`), RTL of 752d4c9 before the rework | 206,817 placed | 12 | 27,631 | 22,335 | -20.9 | -7.4 | +601.4 |
 | 2^14 pages, placed and repaired, first attempt of the rework (f72b843, no refill register) | 197,589 placed | 12 | 27,660 | 22,814 | -15.9 | +48.7 | +428.2 |
@@ -371,7 +371,7 @@ and interrupt. The C header is `sw/include/tkv_xlate_regs.h`.
 | `xl_xinit` | 8 | 64 x 4 | 8 | 8 | as default, from a random initial state, five tests |
 | `xl_wide` | 8 | 256 x 4 | 16 | 16 | TAG_W 16, SEQ_W 10, BLOCK_W 20, ADDR_W 48, two RAMs a way, eleven tests |
 
-`make test` runs 50 top-level tests on each of the first three builds and
+`make test` runs 50 to 52 top-level tests on each of the first three builds and
 the subsets on the other two (`make -C dv test-xlate`). Every response is
 checked against the set of legal answers of the reference model
 (`dv/model/tkv_xlate_model.py`), every AR and R cycle against the AXI4 rules,
