@@ -363,6 +363,19 @@ invalidation of a pair, a sequence or everything from the channel and from
 APB, and the register block with its directory commands, counters, error log
 and interrupt. The C header is `sw/include/tkv_xlate_regs.h`.
 
+| Parameter | Default | Range |
+| --- | --- | --- |
+| NUM_PORTS | 8 | 1 to 8 lookup and response channel pairs |
+| TAG_W | 8 | 1 to 16 |
+| SEQ_W | 8 | 4 to 10, so 2^SEQ_W sequences |
+| BLOCK_W | 16 | 8 to 20 |
+| TLB_SETS | 64 | a power of two from 16 to 256 |
+| TLB_WAYS | 4 | 2 or 4 |
+| NUM_MSHR | 8 | 2 to 16 table reads outstanding |
+| RSP_DEPTH | 8 | 4 to 16 response entries a port |
+| ADDR_W | 40 | 32 to 48 |
+| GEN_W | 4 | 2 to 4 |
+
 | Build | NUM_PORTS | TLB | NUM_MSHR | RSP_DEPTH | Other |
 | --- | --- | --- | --- | --- | --- |
 | `xl_default` | 8 | 64 sets x 4 ways | 8 | 8 | SEQ_W 8, BLOCK_W 16, ADDR_W 40, GEN_W 4 |
