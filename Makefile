@@ -65,7 +65,10 @@ test: unit top
 top: top-sim
 	$(MAKE) -C dv targets BUILD_ROOT=$(BUILD_DIR)
 
-top-sim: top-sim-xlate
+# The allocator's and the translation unit's builds, side by side under make -j
+top-sim: top-sim-alloc top-sim-xlate
+
+top-sim-alloc:
 	$(MAKE) -C dv test BUILD_ROOT=$(BUILD_DIR) COMPILE_JOBS=
 
 top-sim-xlate:
@@ -147,7 +150,7 @@ $(addprefix model-,$(MODELS)): model-%:
 # Every folder under dv/unit must have a Makefile with a test target
 UNIT_NAMES := $(notdir $(patsubst %/,%,$(UNIT_DIRS)))
 
-.PHONY: ci top top-sim top-sim-xlate $(addprefix unit-,$(UNIT_NAMES))
+.PHONY: ci top top-sim top-sim-alloc top-sim-xlate $(addprefix unit-,$(UNIT_NAMES))
 
 unit: $(addprefix unit-,$(UNIT_NAMES))
 
