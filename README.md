@@ -146,8 +146,11 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 
 The simulation figures come from one run of the top-level tests of
 `make test` (`make -k -j8 top-sim`, then `make -C dv coverage` and
-`make -C dv targets`) on a clean clone of commit 2369d36, whose RTL and
-testbench are this commit's. Each is the worst value over every test of the
+`make -C dv targets`) on a clean clone of commit 2369d36, whose RTL is this
+commit's. The run of `.ci/run` on 122f423 gave the same worst values in the
+latency, throughput and fairness rows, which were read again from it, and
+adds the free latency of `test_free_behind_alloc_among_evicting_frees` on
+the chain build (review row Y3). Each is the worst value over every test of the
 build that measures it. Latency is counted from the accepting clock edge to
 the first cycle with the response valid. The bounds are those of the
 requirements.
@@ -157,7 +160,7 @@ requirements.
 | Allocation latency (cycles) | 20 | 15 | 14 | 11 | 16 | 16 |
 | Batch latency (cycles) | 20 | 13 | 12 | 8 | 13 | 15 |
 | Batch right behind a batch (cycles) | 20 | 12 | 13 | 12 | 13 | 14 |
-| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 15 of 28 | 12 of 16 | 15 of 16 | 15 of 22 |
+| Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 15 of 28 | 12 of 16 | 17 of 16 (listed, row Y3) | 15 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
 | Delay of an allocation by a free, `test_free_behind_spilled_refill` (cycles) | 4 | not run | 3 | 0 | 0 | not run |
 | Batch latency of `test_free_behind_spilled_refill`, from acceptance and from its first valid cycle (cycles) | 20, and H + 20 | not run | 8, and 27 of 645 | 5, and 23 of 337 | 5, and 24 of 344 | not run |
