@@ -93,14 +93,14 @@ a virtual environment and then runs it. The default, small, mid and chain
 builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
-once. `.ci/run` on commit eca68e2, on a clean clone with an empty HOME and
-an 8-core machine that also ran one layout, took 27 minutes and passed every
-target except the cover-point check, which the port holds of review row W10
-had broken (two points out of reach, now listed with their reason). On
-2369d36, which adds the REINIT tests and the clear assertion, the top-level
-tests, coverage and the figures then passed in 9 minutes of simulation
-(`make -k -j8 top-sim`). Lint, elab, the unit tests, the proofs and the
-mutants were not run again on it.
+once. `.ci/run` on commit 122f423, on a clean clone with an empty HOME and
+an 8-core machine that also ran one unit layout and a placed synthesis
+beside it, passed every target in 36 minutes (2,143 s): lint, elab, the
+unit tests, the top-level tests of the allocator's eight builds and the
+translation unit's five, the figures, code coverage of both blocks, the
+cover points, eleven proofs and 46 mutants (45 killed, one waived). In that
+run the allocator's top-level builds waited for the translation unit's,
+which the Makefile now runs side by side.
 
 | Target | What it runs |
 | --- | --- |
