@@ -263,8 +263,8 @@ free block in the queues (see the known issues).
 Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
 are killed, 14 by unit tests and 15 by one top-level test each on the small
-or chain build (`make mutants` inside `.ci/run` on eca68e2, 29 killed
-and 1 waived). The five rows whose lines the rework for placed timing
+or chain build (`make mutants` inside `.ci/run` on 122f423, with the
+translation unit's rows, 45 killed and 1 waived). The five rows whose lines the rework for placed timing
 rewrote were drawn again with `shuf`, as the table's header records, and
 four of them are killed by an RTL assertion rather than by a check of the
 test itself. One data fault is waived with its reason in the table: a
@@ -273,9 +273,10 @@ reset value that is never read (d02). d01, waived before, is killed by
 the spare queue entries is accepted in the cycle after its valid rises.
 The translation unit's sixteen faults in `dv/mutants/xlate_mutants.tsv`
 are all killed by one top-level test each on the xl_small or xl_mid build,
-seven by a check of the test and nine by an RTL assertion
-(`dv/mutants/run.py --only` on those rows). The whole table of forty-six has
-not been run in one `make mutants`.
+seven by a check of the test and nine by an RTL assertion, in the same run.
+Three of them (x07, x09, x14) are caught only by the assertion that one key
+holds one valid way, and no test shows that the scoreboard would see the old
+page such a second way returns.
 
 Place and route (`make pnr`) runs unit by unit at 2^14 pages. The whole
 2^14-page build is synthesized and placed for timing but not routed, because
