@@ -446,7 +446,9 @@ none by the watchdog. Three of the assertion kills (x07, x09 and x14) come
 from ``a_one_way_per_key`` alone, so we do not know whether the scoreboard
 would see the old page that a second valid way of one key can return. With
 the fill bypass of ``tkv_xlate_ways`` removed (x09),
-``test_xlate_x2_fill_meets_lookup`` still passes on ``xl_small``.
+``test_xlate_x2_fill_meets_lookup`` still passes on ``xl_small``. Both
+tables together ran in ``make mutants`` inside ``.ci/run`` on 122f423, with
+45 rows killed and the one waived row of the allocator's table.
 
 Parameter sweep
 ---------------
