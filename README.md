@@ -188,38 +188,23 @@ result at 2^14 pages is `make synth-placed-pnr`: the stock flow through
 timing-driven global placement, the resizer, detailed placement and the
 flow's post-placement timing repair (`3_6_place_repair_timing.odb`), with
 the macros placed by `syn/macro_place.tcl`, timed with placement
-parasitics. The resizer rows (`synth-resized-*`) stop after the resizer on
-unsized gates and are kept as a second figure.
+parasitics. Both runs below are on this commit's allocator RTL (commit
+ddfc049, whose allocator files are this commit's).
 
 | Build | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2^14 pages, before placement (`make synth-pnr`), this commit's RTL | 204,271 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 28,275 | 23,146 | +253.2 | +490.7 | +960.6 |
-| 2^14 pages, after the resizer (`make synth-resized-pnr`) | 197,610 placed | 12 | 27,588 | 22,335 | -1,356.9 | -1,808.9 | +449.4 |
-| 2^14 pages, placed and repaired (`make synth-placed-pnr`), RTL of 752d4c9 before the rework | 206,817 placed | 12 | 27,631 | 22,335 | -20.9 | -7.4 | +601.4 |
-| 2^14 pages, placed and repaired, first attempt of the rework (f72b843, no refill register) | 197,589 placed | 12 | 27,660 | 22,814 | -15.9 | +48.7 | +428.2 |
-| 2^14 pages, placed and repaired, second attempt (394840d, the whole rework) | 205,328 placed | 12 | 28,198 | 22,883 | -2.7 | -1.9 | +458.8 |
-| 2^20 pages, before placement (`make synth-default`) | 327,545 | 520 (513 fakeregfile_128x64, 7 fakeregfile_64x64) | 181,782 | 30,451 | +26.6 | +540.9 | +962.6 |
-| 2^20 pages, after the resizer (`make synth-resized-default`) | 430,303 placed | 520 | 181,782 | 30,451 | -2,863.4 | -3,681.4 | +168.6 |
+| 2^14 pages, before placement (`make synth-pnr`, 9 minutes) | 204,271 | 12 (6 fakeregfile_128x64, 6 fakeregfile_64x64) | 28,275 | 23,146 | +253.2 | +490.7 | +960.6 |
+| 2^14 pages, placed and repaired (`make synth-placed-pnr`, three cores, 56 minutes) | 202,587 placed | 12 | 28,275 | 23,146 | -8.2 (3 endpoints, TNS -14.8) | +36.3 | +564.9 |
 
-The placed and repaired runs used two cores each (`PLACED_CORES=2`) on a
-machine shared with other runs (60 to 88 minutes each). The second
-attempt's RTL predates the arbiter's restore, the frozen wait bits, the
-fairness stall term and the per-map reset and clear copies (review rows W2
-and W6). Its two failing register endpoints end at the busy-soon
-flag of the order-0 free map, from its queue count (41 cells), and the
-failing input path runs from `i_req_page` into the front end's idle
-register. Before the rework the same run failed 34 endpoints, led by the
-busy flag of one free map back into itself (49 cells), and its input path
-ran from `i_rst_n`.
-
-The full-size figures, before and after the resizer, and the 2^14-page
-figures before placement and after the resizer were taken on RTL before the
-rework for placed timing, and the full-size ones also before the front end's
-turn fix (review row U7, one 8-bit register) and the ID register's version
-fields. They have not been run again on this commit's RTL. The placed
-full-size count includes 33,280 tie cells on the macros' write masks. Both
-builds meet 533 MHz before placement. At 2^14 pages the placed and repaired
-design misses it by 2.7 ps (see the known issues).
+The placed design misses 533 MHz by 8.2 ps between registers. The two worst
+endpoints run from the refill flag of the order-2 free map into its leaf
+walker's lead address register (36 cells), and the third from the order-2
+map's probe cache into the order-6 map's stage register (-0.6 ps). The
+input paths, which failed before from `i_req_page` into the front end's
+idle register, now meet it, and so does the order-0 map's busy-soon flag.
+The full-size build (`make synth-default`) and the resizer-only runs
+(`synth-resized-*`) have not been run on this RTL, so their figures are no
+longer given.
 
 Figures of each unit alone come from the layouts below. `make
 synth-unit-<module>` still synthesizes one unit with the same SDC, but its
