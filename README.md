@@ -266,35 +266,33 @@ page such a second way returns.
 Place and route (`make pnr`) runs unit by unit at 2^14 pages. The whole
 2^14-page build is synthesized and placed for timing but not routed, because
 it is about five times the 40,000 cells that the flow takes in one run.
-Figures of the units that have finished (`make pnr-table`, two cores a run,
-`PNR_CORES=2`, except where named). Slack is in ps, and every TNS not given is
+Figures of the units (`make pnr-table` over the runs below, one detailed
+route at a time, with the cores named). Slack is in ps, and every TNS is
 zero.
 
 | Unit | RTL | Cells | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tkv_order_table` (`make pnr-tkv_order_table`, four cores) | this commit's | 31,841 | +69.0 | +49.7 | +686.7 | +20.7 | 0 | 0 |
-| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros, three cores) | this commit's | 14,560 | +94.9 | +65.4 | +808.9 | +23.6 | 0 | 0 |
-| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
-| `tkv_split_engine` (`make pnr-tkv_split_engine`) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
-| `tkv_issue` (`make pnr-tkv_issue`) | 00dc5f1 | 18,567 | +81.9 | +75.9 | +558.9 | +37.1 | 0 | 0 |
-| `tkv_init` (`make pnr-tkv_init`) | 00dc5f1 | 4,281 | +861.6 | +98.6 | +901.9 | +47.9 | 0 | 0 |
-| `tkv_free_map_9` (`make pnr-tkv_free_map_9`) | 00dc5f1 | 5,895 | +141.1 | +62.4 | +834.1 | +31.4 | 0 | 0 |
-| `tkv_regs` (`make pnr-tkv_regs`) | 00dc5f1 | 10,610 | +612.4 | +87.5 | +886.4 | +40.5 | 0 | 0 |
+| `tkv_frontend` (`make pnr-tkv_frontend`, four cores, 1 h 22 min) | this commit's | 40,029 | +39.6 | +72.5 | +510.8 | +36.5 | 0 | 0 |
+| `tkv_order_table` (`make pnr-tkv_order_table`, four cores, 1 h 54 min) | 00dc5f1, the same logic | 31,841 | +69.0 | +49.7 | +686.7 | +20.7 | 0 | 0 |
+| `tkv_issue` (`make pnr-tkv_issue`, three cores, 27 min) | this commit's | 18,714 | +75.6 | +70.4 | +559.6 | +33.7 | 0 | 0 |
+| `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros, three cores, 55 min) | 6cb9c83, the same logic | 14,560 | +94.9 | +65.4 | +808.9 | +23.6 | 0 | 0 |
+| `tkv_regs` (`make pnr-tkv_regs`, three cores, 26 min) | this commit's | 10,567 | +717.7 | +78.0 | +884.9 | +37.7 | 0 | 0 |
+| `tkv_free_map_9` (`make pnr-tkv_free_map_9`, three cores, 14 min) | this commit's | 6,082 | +282.7 | +72.7 | +912.9 | +36.9 | 0 | 0 |
+| `tkv_init` (`make pnr-tkv_init`, three cores, 11 min) | this commit's | 4,325 | +838.5 | +92.8 | +892.0 | +45.0 | 0 | 0 |
+| `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die, three cores, 6 min) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
+| `tkv_split_engine` (`make pnr-tkv_split_engine`) | | | | | | | | |
 
-The order table and the front end get a core of 25% utilization and a
-placement density 0.10 above the flow's lower bound (`PNR_ARGS_<unit>` in the
-Makefile), because at 40% the detailed router still had over 6,000
-violations after its first pass. The order table then routed clean in 1 hour
-54 minutes on four cores. The order-0 free map, which now registers `i_clear`
-at its port, routed clean without the setup margin that its earlier
-attempts carried, in 55 minutes on three cores. The rows marked 00dc5f1 were
-laid out before this commit's RTL changes to their units: the issue unit was
-split into two modules (Yosys `equiv_induct` proves the old and new
-`tkv_issue` equal at 2^12, 2^14 and 2^20 pages, but the split unit has not
-been laid out), the initializer holds the reserved ranges per build and
-gives the clear a cycle ahead, the free maps register their clear, and the
-register block ignores a REINIT during a build. The front end, split into
-`tkv_frontend` and `tkv_port_hold`, has no finished layout on any RTL.
+The order table and the order-0 free map were laid out on earlier commits
+whose synthesizable code of those units is this commit's: since then the
+package gained one type that the order table does not use, and one
+assertion was dropped from the free map's probe. The order table and the
+front end get a core of 25% utilization and a placement density 0.10 above
+the flow's lower bound (`PNR_ARGS_<unit>` in the Makefile), because at 40%
+the detailed router still had over 6,000 violations after its first pass.
+With that floorplan the front end's router began at 10,695 violations, was
+down to 30 after three repair iterations and finished with none. The order-0
+free map registers `i_clear` at its port and routes clean without the setup
+margin that its earlier attempts carried.
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder cells of the
 fast library have arcs with no match in the slow library. The BC figures
@@ -432,16 +430,19 @@ five minutes, and `doc/xlate_interface.rst` says what they leave out.
 ## Release
 
 This is version 0.9, and ID reads 0x544B0009. Release 1.0 of the allocator
-is not claimed. The spilled-queue batch (review row W10) now meets every
-bound, the repeat rule is one rule in the interface and the RTL, and every
-module is under 600 lines of logic. What is still missing: the front end and
-four units laid out on older RTL have no clean layout on this RTL, the
-placed design missed 533 MHz on older RTL and has not been placed again, the
-synthesis, gate-level and sweep figures are from older RTL, and a FREE queued
-behind an allocation can still wait for a free map's drain (review row Y3).
-No data corruption or hang is known. What was run for each figure is named
-beside it above. The companion blocks are later work, each a block of its
-own, and do not hold the allocator's release back.
+is not claimed yet. On this RTL the spilled-queue batch (review row W10)
+meets every bound, the repeat rule is one rule in the interface and the RTL,
+every module is under 600 lines of logic, and the front end, the issue unit,
+the initializer, the order-9 free map, the register block and the
+coalescing engine have clean layouts beside the order table and the order-0
+free map. Still to do on this RTL before 1.0: the split engine's layout (it
+was routing when this commit was made), `make synth-default`, `make gls` and
+the 27-corner sweep. Two targets stay missed after their attempts and are
+listed below with their best figures: 533 MHz once the whole 2^14-page
+design is placed, and the FREE queued behind an allocation of review row
+Y3. No data corruption or hang is known. The companion blocks are later
+work, each a block of its own, and do not hold the allocator's release back.
+The first of them, the translation unit, is described above.
 
 ## Known issues
 
@@ -456,27 +457,28 @@ Each item gives what is missing or missed and why.
   checked by the tests and the proof but by no RTL assertion. The
   reference-count and copy-on-write engine and the page-migration DMA are
   not started.
-- 533 MHz is missed once placed: -2.7 ps between registers and -1.9 ps from
-  the inputs at 2^14 pages (`make synth-placed-pnr`, RTL of 394840d), after
-  two attempts. The paths ended at the order-0 free map's busy-soon flag and
-  the front end's idle register. Both are cut in this commit's RTL, which has
-  not been synthesized or placed as a whole (`make synth-pnr`,
-  `make synth-placed-pnr` and `make synth-default` not run on it).
-- `make pnr` has not passed on this commit's RTL. The order table and the
-  order-0 free map are clean on it, as are the coalescing and split engines.
-  The front end has never finished a layout (both earlier attempts were
-  stopped in the detailed router to free memory, with global routes that met
-  timing), and the issue unit, the initializer, the order-9 free map and the
-  register block were laid out on older RTL and must run again.
+- 533 MHz is missed once placed at 2^14 pages: -8.2 ps between registers
+  on this RTL, on three endpoints (`make synth-placed-pnr`), from the
+  order-2 free map's refill flag into its leaf walker and from its probe
+  cache into the order-6 map. This is the third placed run. The two before
+  it, on older RTL, missed by 15.9 and 2.7 ps between registers, on paths
+  that are now cut. The units meet timing in their own layouts, so the miss
+  comes from the whole design's placement. The full-size build has not
+  been synthesized on this RTL (`make synth-default`).
+- `make pnr` has not passed as a whole on this RTL, because the split
+  engine's layout was still routing when this commit was made. Every other
+  unit is clean on it.
 - A FREE queued behind an allocation can still wait for a free map's drain
   when FREEs accepted before the allocation evict into that map after the two
   cycles that its busy-soon flag covers at the allocation's grant (review row
   Y3). `test_free_behind_alloc_among_evicting_frees` puts an order-1 ALLOC
   right behind order-0 FREEs that wait for map 0's drain and an order-1 FREE
   right behind the ALLOC, and that FREE is answered after 17 cycles against
-  16 on the chain build (`make -C dv test-chain`, a listed miss). Closing it
-  needs each map's pending count at the port, and a hold that also covers an
-  allocation behind FREEs that wait for a map below its order.
+  16 on the chain build (`make -C dv test-chain`, a listed miss). The port
+  limit and the busy-soon hold that closed review row W10 were the two
+  attempts at this bound. Closing it needs each map's pending count at the
+  port, and a hold that also covers an allocation behind FREEs that wait for
+  a map below its order.
 - One stream alone misses one request every two cycles (2.025 cycles per
   request in `test_random_mixed` and 2.249 in `test_batch_heavy_throughput`
   on the small build (`make -C dv test-small`), up to 2.884 in the one-stream
@@ -536,13 +538,11 @@ Each item gives what is missing or missed and why.
 - A run of scattered 16-word batches keeps the order table busy for over 120
   cycles, and an in-flight walker take is dropped by any insert below its
   word. Both cost cycles only.
-- The mark buffer cut saved no area (21,727 cells against 21,375,
-  `make synth-unit-tkv_mark_buffer`).
 - The default build simulates at about 1,000 cycles per second, so CI runs a
   subset of its tests there.
 - `dv/Makefile` waives Verilator's UNOPTFLAT warning on a chain through one
   vector in `tkv_split_plan`. Yosys finds no combinational loop.
 - The front end has no unit testbench. The top-level tests and its formal
   harness cover it.
-- The unit synthesis table, the full-size synthesis and the gate-level run
-  are on older RTL, named beside each, and have not been repeated.
+- The full-size synthesis, the gate-level run and the sweep are on older
+  RTL, named beside each, and have not been repeated.
