@@ -392,7 +392,8 @@ judged in the test that measures it:
 | Invalidation done after the last older answer | 4 | 3 | 3 | 3 | 3 |
 
 These come from the runs of `make -C dv test-xl_default`, `test-xl_small`,
-`test-xl_mid` and `test-xl_wide` on the commit that wired the top level.
+`test-xl_mid` and `test-xl_wide` inside `.ci/run` on 122f423, whose RTL is
+this commit's.
 Code coverage of the translation unit (`make -C dv coverage-xlate`, part of
 `make coverage`, merged over the same runs and `xl_xinit`) is 100% of lines
 and branches in every `tkv_xlate_*` unit after the exclusions in
