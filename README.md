@@ -280,7 +280,12 @@ zero.
 | `tkv_free_map_9` (`make pnr-tkv_free_map_9`, three cores, 14 min) | this commit's | 6,082 | +282.7 | +72.7 | +912.9 | +36.9 | 0 | 0 |
 | `tkv_init` (`make pnr-tkv_init`, three cores, 11 min) | this commit's | 4,325 | +838.5 | +92.8 | +892.0 | +45.0 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die, three cores, 6 min) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
-| `tkv_split_engine` (`make pnr-tkv_split_engine`) | | | | | | | | |
+
+The split engine's layout (`make pnr-tkv_split_engine`, three cores) was in
+its detailed route when this commit was made, with 1,017 violations left
+after two repair iterations, so it has no figure on this RTL yet. Its
+report from an earlier session, on the same split engine RTL, is no longer
+on the machine.
 
 The order table and the order-0 free map were laid out on earlier commits
 whose synthesizable code of those units is this commit's: since then the
