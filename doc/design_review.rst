@@ -1020,9 +1020,8 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
      - Several assertions restate the logic that drives the signal they
        check, so they cannot fail in the top level. ``a_take_current_epoch``
        compares the take's epoch with the register it is wired from.
-       ``a_item_ahead_of_lookups``, ``a_take_only_when_open`` and
-       ``a_no_take_at_item`` check a term of ``lookup_go``.
-       ``a_one_allocation``, ``a_one_alloc``, ``a_resolve_alloc_order`` and
+       ``a_take_only_when_open`` and ``a_no_take_at_item`` check a term of
+       ``lookup_go``. ``a_one_alloc``, ``a_resolve_alloc_order`` and
        ``a_resolve_alloc_wait`` check terms of ``res_alloc``.
        ``a_command_not_refused``, ``a_command_kind_defined``,
        ``a_cmd_not_busy``, ``a_cmd_starts_something`` and
@@ -1033,7 +1032,10 @@ named here are in ``dv/tests/test_xlate_review.py`` and were run on the
      - Low
      - None needed for function. They guard against a wiring change only,
        and they should not be counted as checks of the rules they name,
-       which rest on the scoreboard tests.
+       which rest on the scoreboard tests. The top level's copies of the
+       pick and allocation checks, and its check that a handshake has a
+       valid response, which the response unit's wiring makes always true,
+       were removed, because the units carry the same checks.
      - Reasoning only, since no test can make them fail
    * - X10
      - Logic that no test can reach: the restore path of ``tkv_rr_arb``

@@ -429,14 +429,6 @@ module tkv_xlate_top
 
   // Assertions
 `ifndef SYNTHESIS
-  a_item_ahead_of_lookups :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) item.valid |-> !take.valid)
-  else $error("a lookup was picked at the pick edge of an invalidation or command");
-
-  a_handshake_needs_valid :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) (hs & ~lr_valid) == '0)
-  else $error("response handshake without a valid response");
-
   // Entries in use at the pick of an invalidation or a WRITE, until they are
   // free again. A READ waits for no lookup.
   logic [SLOTS-1:0] owed_r;
@@ -454,10 +446,6 @@ module tkv_xlate_top
   a_done_after_older_answers :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) (inv_done || cmd_done) |-> owed_r == '0)
   else $error("invalidation done before every lookup picked ahead of it was answered");
-
-  a_one_allocation :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(resolve.valid && resolve.alloc && taker.valid))
-  else $error("resolve and the unissued taker allocated an MSHR in the same cycle");
 `endif
 
 endmodule
