@@ -1590,8 +1590,9 @@ cycle, so ``o_req_ready`` is low from the next cycle, and requests accepted up
 to then still run. The initializer waits until ``i_idle`` has been high for
 five cycles in a row, because the idle flags are registered and an acceptance
 in the write cycle shows up in the engine's idle AND only from the third cycle
-after it. It then clears and walks as after reset. The register block raises
-``i_start`` only while ``o_done`` is high, so a re-initialization always starts from ``INIT_DONE`` on an engine that the last
+after it. A request answered at acceptance (a decode error) never shows up
+there, because its slot is written in the cycle that accepts it. It then
+clears and walks as after reset. The register block raises ``i_start`` only while ``o_done`` is high, so a re-initialization always starts from ``INIT_DONE`` on an engine that the last
 build left idle. The initializer still takes ``i_start`` in any state and
 drops the block it holds, and its unit test restarts it in the clear and in
 the walk, but no such start reaches it inside the block.
@@ -1752,7 +1753,8 @@ the last of the four cycles that a low ``o_busy`` covers, and a cycle of lag
 would raise ``MARK_RESERVE`` to 8. ``o_idle`` is a register loaded with the
 current idle state, so it shows the idle of the cycle before. The front end is
 the exception, because STATUS.IDLE reads its ``o_idle`` and must go to 0 in the
-cycle after an acceptance (review row V3). Its flag has no lag (a register
+cycle after the acceptance of any request not answered at acceptance (review
+row V3, and ``interface.rst``, "Registers"). Its flag has no lag (a register
 ANDed with the issue queue's empty flag), and ``tkv_top`` delays it once
 (``front_idle_r``) for the engine's AND.
 

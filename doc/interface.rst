@@ -88,9 +88,12 @@ streams, so acceptance defines one total order of all requests.
 A response is taken on a rising edge where ``o_rsp_valid`` and
 ``i_rsp_ready`` of its stream are both high. The response holds its payload
 until it is taken. Responses on one stream leave in the order in which their
-requests were accepted. A request is outstanding from its acceptance until
-its response is taken, and a stream stops being accepted while it has
-RSP_SLOTS requests outstanding. Other streams go on without delay.
+requests were accepted. A response is written in one cycle and is valid from
+the next cycle if no older response of its stream is left to take by then. A
+written response that waits behind an older one is valid from the cycle that
+starts at the edge that takes the older one. A request is outstanding from its
+acceptance until its response is taken, and a stream stops being accepted
+while it has RSP_SLOTS requests outstanding. Other streams go on without delay.
 
 The block can hold a valid request at the port, with ``o_req_ready`` low,
 whenever accepting it would make it wait inside the engine. This happens to an
@@ -365,9 +368,10 @@ late. ``STATUS.INIT_BUSY`` then reads 1 for
 ``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write, where
 ``W`` counts the cycles after the write before the initializer's run of five
 idle cycles begins. ``W`` is 0 when the engine was idle in the write cycle and
-the two cycles before it and accepts no request in the write cycle, and
-otherwise two more than the cycles until the engine is idle. A REINIT on an
-idle block of 2^20 pages with no reserved range therefore takes 4,245 cycles.
+the two cycles before it and accepts no request in the write cycle other
+than one answered at acceptance (a decode error), and otherwise two more than
+the cycles until the engine is idle. A REINIT on an idle block of 2^20 pages
+with no reserved range therefore takes 4,245 cycles.
 A REINIT is taken only while INIT_BUSY reads 0 (see "Reinitialization" below),
 so no RAM clear or walk is in progress when ``W`` is counted, and ``W`` counts
 only the work that accepted requests left in the engine.
@@ -475,15 +479,20 @@ NUM_STREAMS - 1 in bits 15:12, NUM_RSV in bits 19:16 and RSP_SLOTS in bits
 23:20.
 
 STATUS.INIT_BUSY reads 1 from reset, and from a CTRL.REINIT write that is
-taken, until the pool is built. STATUS.IDLE reads 1 when no accepted request is waiting for
-its response to be written. A response that is valid and not yet taken does
-not count.
+taken, until the pool is built. STATUS.IDLE reads 1 in a cycle exactly when
+every request accepted by the edge that starts that cycle has had its response
+written in an earlier cycle, so that the response is valid in that cycle
+unless an older response of its stream is left to take (see "Handshakes"). A
+response that is valid and not yet taken does not count. No request is
+accepted during a build, so IDLE can read 1 while INIT_BUSY reads 1.
 
 Free counts and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``FREE_m`` is the number of free blocks of order ``m``. It is exact whenever
-STATUS.IDLE reads 1.
+STATUS.IDLE reads 1 and STATUS.INIT_BUSY reads 0. During a build it is not:
+the reset or the RAM clear sets it to 0, and it then counts the blocks that
+the walk has emitted so far.
 
 ``AVAIL_m`` is the number of order-``m`` blocks that the free pool could
 still hand out, the sum of ``FREE_j * 2^(j-m)`` over every ``j`` from ``m``
