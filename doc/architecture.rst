@@ -1628,7 +1628,8 @@ bits.
 
 ``tkv_err_log`` is a ring of eight records that takes up to two records per
 cycle, the coalescing engine's check error from X3 ahead of the front end's
-decode error. A pop in the same cycle frees its place first. Its storage is not
+decode error, which the front end registers at acceptance (the cycles are
+in ``interface.rst``, "Error log"). A pop in the same cycle frees its place first. Its storage is not
 reset, and the head reads as zero while the log is empty. ``o_irq`` is a
 register loaded with the OR over the bits set in both IRQ_STATUS and
 IRQ_ENABLE, and the INIT_DONE event is the rising edge of the initializer's

@@ -455,7 +455,8 @@ Address             Name             Access  Contents
                                              bit 0 set clears it
 0x028               ERR_INFO         RO      Oldest record, see below
 0x02C               ERR_PAGE         RO      ``i_req_page`` of the oldest record
-0x030               ERR_POP          RW      A write with bit 0 set removes the
+0x030               ERR_POP          RW      A write with bit 0 set and
+                                             ``i_pstrb`` bit 0 set removes the
                                              oldest record. Reads as zero
 0x040 + 4*i         RSV_BASE_i       RW      First page of reserved range ``i``
 0x060 + 4*i         RSV_COUNT_i      RW      Pages in reserved range ``i``
@@ -519,17 +520,23 @@ the next record.
 
 Records are logged in the order in which the errors are found. BAD_REQUEST,
 BAD_RANGE and MISALIGNED are found at acceptance, NOT_ALLOCATED and
-WRONG_ORDER in the engine a few cycles later. A decode error can therefore be
-logged ahead of the check error of an older FREE. Records of one kind keep
+WRONG_ORDER in the engine a few cycles later. A decode error's record arrives
+in the cycle that starts at the edge that accepts its request, and a check
+error's in the cycle in which its FREE's response is written. A record's
+ERROR or DROPPED event is in the cycle in which it arrives, and a record that
+is kept counts in ERR_LEVEL and can be read from the next cycle. A decode
+error can therefore be logged ahead of the check error of an older FREE. Records of one kind keep
 acceptance order, and a check error found in the same cycle as a decode error
 is logged first.
 
 Interrupt
 ~~~~~~~~~
 
-IRQ_STATUS collects events. A bit is set in the cycle of its event and stays
-set until software writes 1 to it. An event in the same cycle as the write
-wins, and the bit stays set.
+IRQ_STATUS collects events. A bit is set at the end of the cycle of its
+event, so a read whose setup is in the next cycle returns it, and ``o_irq``
+follows one cycle after that when the bit is enabled. The bit stays set until
+software writes 1 to it. An event in the same cycle as the write wins, and
+the bit stays set.
 
 ===  ==========  ============================================================
 Bit  Name        Event
@@ -537,7 +544,8 @@ Bit  Name        Event
 0    ERROR       A record entered the error log
 1    DROPPED     A rejected request found the error log full
 2    LOW_WATER   Some bit of WMARK_STATUS is 1 (set in every such cycle)
-3    INIT_DONE   Initialization finished, after reset or after REINIT
+3    INIT_DONE   Initialization finished, after reset or after REINIT (the
+                 first cycle in which STATUS.INIT_BUSY reads 0)
 ===  ==========  ============================================================
 
 ``o_irq`` comes from a register and is high when any bit is set in both
@@ -551,8 +559,9 @@ from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls
 in the cycle after the write, and every request accepted before it runs to
 completion and is answered as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
 the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
-from the write until the pool is built, and acceptance then resumes. Writing 0
-has no effect. Responses that are valid and not yet taken stay valid. The error log,
+from the write until the pool is built, and acceptance then resumes.
+CTRL.REINIT reads 0 during the build after a reset. Writing 0 has no effect.
+Responses that are valid and not yet taken stay valid. The error log,
 ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
 their values. A reset sets the reserved-range registers back to the
 RSV_BASE and RSV_COUNT parameters.
@@ -590,4 +599,5 @@ whatever the streams present. The walk jumps once, from page 0 to 4096, and
 emits 2,040 blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
 129 + 2 * (2,040 + 1) + 20 = 4,231 cycles and reads 0 from ``d+4,232``.
 INIT_BUSY reads 0 in cycle ``d`` alone in between, and the INIT_DONE event
-comes in ``d`` and again in ``d+4,232``.
+comes in ``d`` and again in ``d+4,232``. IRQ_STATUS.INIT_DONE therefore reads
+1 from ``d+1``, and with the bit enabled ``o_irq`` is high from ``d+2``.

@@ -64,7 +64,7 @@
 #define TKV_STATUS_IDLE_SHIFT 1u
 #define TKV_STATUS_IDLE_MASK 0x00000002u
 
-/* CTRL */
+/* CTRL, see interface.rst, "Reinitialization" for when REINIT reads 1 */
 #define TKV_CTRL_REINIT_SHIFT 0u
 #define TKV_CTRL_REINIT_MASK 0x00000001u
 
@@ -99,7 +99,7 @@
 #define TKV_ERR_INFO_TAG_SHIFT 16u
 #define TKV_ERR_INFO_TAG_MASK 0xFFFF0000u
 
-/* ERR_POP */
+/* ERR_POP, the pop needs i_pstrb bit 0 (interface.rst, "Registers") */
 #define TKV_ERR_POP_SHIFT 0u
 #define TKV_ERR_POP_MASK 0x00000001u
 
