@@ -407,6 +407,12 @@ Aggregate throughput               One accepted request every 2 cycles under
                                    with responses taken at once
 =================================  ==========================================
 
+An ALLOC or BATCH answered NO_SPACE is answered within the same 20 cycles. A
+decode error (BAD_REQUEST, BAD_RANGE or MISALIGNED) is written in the cycle
+that accepts it, so its response is valid from the cycle that starts at the
+accepting edge, a latency of 1, unless it waits behind an older response of
+its stream (see "Handshakes").
+
 The throughput bound holds for the default RSP_SLOTS, which follows
 NUM_STREAMS::
 
