@@ -88,9 +88,12 @@ streams, so acceptance defines one total order of all requests.
 A response is taken on a rising edge where ``o_rsp_valid`` and
 ``i_rsp_ready`` of its stream are both high. The response holds its payload
 until it is taken. Responses on one stream leave in the order in which their
-requests were accepted. A request is outstanding from its acceptance until
-its response is taken, and a stream stops being accepted while it has
-RSP_SLOTS requests outstanding. Other streams go on without delay.
+requests were accepted. A response is written in one cycle and is valid from
+the next cycle if no older response of its stream is left to take by then. A
+written response that waits behind an older one is valid from the cycle that
+starts at the edge that takes the older one. A request is outstanding from its
+acceptance until its response is taken, and a stream stops being accepted
+while it has RSP_SLOTS requests outstanding. Other streams go on without delay.
 
 The block can hold a valid request at the port, with ``o_req_ready`` low,
 whenever accepting it would make it wait inside the engine. This happens to an
@@ -365,9 +368,10 @@ late. ``STATUS.INIT_BUSY`` then reads 1 for
 ``W + C + 2 * (B + J) + 20`` cycles from the cycle after the write, where
 ``W`` counts the cycles after the write before the initializer's run of five
 idle cycles begins. ``W`` is 0 when the engine was idle in the write cycle and
-the two cycles before it and accepts no request in the write cycle, and
-otherwise two more than the cycles until the engine is idle. A REINIT on an
-idle block of 2^20 pages with no reserved range therefore takes 4,245 cycles.
+the two cycles before it and accepts no request in the write cycle other
+than one answered at acceptance (a decode error), and otherwise two more than
+the cycles until the engine is idle. A REINIT on an idle block of 2^20 pages
+with no reserved range therefore takes 4,245 cycles.
 A REINIT is taken only while INIT_BUSY reads 0 (see "Reinitialization" below),
 so no RAM clear or walk is in progress when ``W`` is counted, and ``W`` counts
 only the work that accepted requests left in the engine.
@@ -402,6 +406,12 @@ Aggregate throughput               One accepted request every 2 cycles under
                                    sustained mixed traffic on every stream,
                                    with responses taken at once
 =================================  ==========================================
+
+An ALLOC or BATCH answered NO_SPACE is answered within the same 20 cycles. A
+decode error (BAD_REQUEST, BAD_RANGE or MISALIGNED) is written in the cycle
+that accepts it, so its response is valid from the cycle that starts at the
+accepting edge, a latency of 1, unless it waits behind an older response of
+its stream (see "Handshakes").
 
 The throughput bound holds for the default RSP_SLOTS, which follows
 NUM_STREAMS::
@@ -451,7 +461,8 @@ Address             Name             Access  Contents
                                              bit 0 set clears it
 0x028               ERR_INFO         RO      Oldest record, see below
 0x02C               ERR_PAGE         RO      ``i_req_page`` of the oldest record
-0x030               ERR_POP          RW      A write with bit 0 set removes the
+0x030               ERR_POP          RW      A write with bit 0 set and
+                                             ``i_pstrb`` bit 0 set removes the
                                              oldest record. Reads as zero
 0x040 + 4*i         RSV_BASE_i       RW      First page of reserved range ``i``
 0x060 + 4*i         RSV_COUNT_i      RW      Pages in reserved range ``i``
@@ -475,15 +486,20 @@ NUM_STREAMS - 1 in bits 15:12, NUM_RSV in bits 19:16 and RSP_SLOTS in bits
 23:20.
 
 STATUS.INIT_BUSY reads 1 from reset, and from a CTRL.REINIT write that is
-taken, until the pool is built. STATUS.IDLE reads 1 when no accepted request is waiting for
-its response to be written. A response that is valid and not yet taken does
-not count.
+taken, until the pool is built. STATUS.IDLE reads 1 in a cycle exactly when
+every request accepted by the edge that starts that cycle has had its response
+written in an earlier cycle, so that the response is valid in that cycle
+unless an older response of its stream is left to take (see "Handshakes"). A
+response that is valid and not yet taken does not count. No request is
+accepted during a build, so IDLE can read 1 while INIT_BUSY reads 1.
 
 Free counts and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``FREE_m`` is the number of free blocks of order ``m``. It is exact whenever
-STATUS.IDLE reads 1.
+STATUS.IDLE reads 1 and STATUS.INIT_BUSY reads 0. During a build it is not:
+the reset or the RAM clear sets it to 0, and it then counts the blocks that
+the walk has emitted so far.
 
 ``AVAIL_m`` is the number of order-``m`` blocks that the free pool could
 still hand out, the sum of ``FREE_j * 2^(j-m)`` over every ``j`` from ``m``
@@ -510,17 +526,23 @@ the next record.
 
 Records are logged in the order in which the errors are found. BAD_REQUEST,
 BAD_RANGE and MISALIGNED are found at acceptance, NOT_ALLOCATED and
-WRONG_ORDER in the engine a few cycles later. A decode error can therefore be
-logged ahead of the check error of an older FREE. Records of one kind keep
+WRONG_ORDER in the engine a few cycles later. A decode error's record arrives
+in the cycle that starts at the edge that accepts its request, and a check
+error's in the cycle in which its FREE's response is written. A record's
+ERROR or DROPPED event is in the cycle in which it arrives, and a record that
+is kept counts in ERR_LEVEL and can be read from the next cycle. A decode
+error can therefore be logged ahead of the check error of an older FREE. Records of one kind keep
 acceptance order, and a check error found in the same cycle as a decode error
 is logged first.
 
 Interrupt
 ~~~~~~~~~
 
-IRQ_STATUS collects events. A bit is set in the cycle of its event and stays
-set until software writes 1 to it. An event in the same cycle as the write
-wins, and the bit stays set.
+IRQ_STATUS collects events. A bit is set at the end of the cycle of its
+event, so a read whose setup is in the next cycle returns it, and ``o_irq``
+follows one cycle after that when the bit is enabled. The bit stays set until
+software writes 1 to it. An event in the same cycle as the write wins, and
+the bit stays set.
 
 ===  ==========  ============================================================
 Bit  Name        Event
@@ -528,7 +550,8 @@ Bit  Name        Event
 0    ERROR       A record entered the error log
 1    DROPPED     A rejected request found the error log full
 2    LOW_WATER   Some bit of WMARK_STATUS is 1 (set in every such cycle)
-3    INIT_DONE   Initialization finished, after reset or after REINIT
+3    INIT_DONE   Initialization finished, after reset or after REINIT (the
+                 first cycle in which STATUS.INIT_BUSY reads 0)
 ===  ==========  ============================================================
 
 ``o_irq`` comes from a register and is high when any bit is set in both
@@ -542,8 +565,9 @@ from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls
 in the cycle after the write, and every request accepted before it runs to
 completion and is answered as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
 the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
-from the write until the pool is built, and acceptance then resumes. Writing 0
-has no effect. Responses that are valid and not yet taken stay valid. The error log,
+from the write until the pool is built, and acceptance then resumes.
+CTRL.REINIT reads 0 during the build after a reset. Writing 0 has no effect.
+Responses that are valid and not yet taken stay valid. The error log,
 ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
 their values. A reset sets the reserved-range registers back to the
 RSV_BASE and RSV_COUNT parameters.
@@ -581,4 +605,5 @@ whatever the streams present. The walk jumps once, from page 0 to 4096, and
 emits 2,040 blocks of order 9, so INIT_BUSY reads 1 again from ``d+1`` for
 129 + 2 * (2,040 + 1) + 20 = 4,231 cycles and reads 0 from ``d+4,232``.
 INIT_BUSY reads 0 in cycle ``d`` alone in between, and the INIT_DONE event
-comes in ``d`` and again in ``d+4,232``.
+comes in ``d`` and again in ``d+4,232``. IRQ_STATUS.INIT_DONE therefore reads
+1 from ``d+1``, and with the bit enabled ``o_irq`` is high from ``d+2``.
