@@ -366,7 +366,8 @@ its response handshake included. Lookups that are still in their FIFOs when
 it is picked are ordered after it and are not waited for. The channel then
 pulses ``o_inv_done`` high for one cycle, and a command clears STATUS.BUSY.
 ``o_inv_done`` pulses only for the channel, once per accepted invalidation,
-and ``o_inv_ready`` can be high in the cycle of the pulse.
+and ``o_inv_ready`` is high in the cycle of the pulse unless a CMD write is in
+its access cycle.
 
 Effect on the TLB and the MSHRs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,8 +548,9 @@ Writing the models fixed these rules, which the text above now states:
 
 - A lookup that reaches its read's MSHR in the cycle of the R beat, in compare
   or in resolve, takes the beat's data.
-- An MSHR freed by a beat can be taken again in that cycle, so its ID can be
-  presented again from the cycle after the beat.
+- An MSHR freed by a beat taken at edge ``r`` can be taken again at edge
+  ``r+1``, so its ID can be presented again from the cycle that starts at
+  ``r+1`` at the earliest.
 - A fill at the edge that picks an ALL, or a SEQ that wraps, is dropped.
 - An MSHR allocated at the edge that picks an invalidation is not made stale,
   because its read goes out after the edge.
@@ -763,7 +765,8 @@ waiting for its response entry to complete, no MSHR is busy, no invalidation
 or command is waiting or in progress, and every counter holds all its events.
 A completed response that has not been taken does not count. STATUS.BUSY is 1
 from the cycle after the acceptance of an invalidation or command to the cycle
-before it is done, and 0 from the cycle of the ``o_inv_done`` pulse.
+before the ``o_inv_done`` pulse (for a command, to the cycle before the edge at
+which it is done), and it reads 0 in the cycle of the pulse.
 STATUS.OUTSTANDING is the number of reads outstanding (AR handshake done, R
 beat not yet taken), sampled in the cycle before the setup cycle of the read.
 
@@ -777,7 +780,7 @@ starts the command named by OP on the sequence in DIR_INDEX.
 ===  ==========  ==================================================================
 OP   Name        Action
 ===  ==========  ==================================================================
-0    --          Nothing, and BUSY stays 0
+0    --          Nothing. BUSY stays 0, and there is no CMD_DONE event
 1    WRITE       Copy BASE, CAPACITY and ENABLE from the data registers into the
                  entry, and invalidate the sequence (its generation steps)
 2    READ        Load the data registers and DIR_GEN from the entry
