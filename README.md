@@ -146,8 +146,8 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 
 The simulation figures come from one run of the top-level tests of
 `make test` (`make -k -j8 top-sim`, then `make -C dv coverage` and
-`make -C dv targets`) on a clean clone of commit 2369d36, whose RTL is this
-commit's. The run of `.ci/run` on 122f423 gave the same worst values in the
+`make -C dv targets`) on a clean clone of commit 2369d36, whose allocator
+RTL is this commit's. The run of `.ci/run` on 122f423 gave the same worst values in the
 latency, throughput and fairness rows, which were read again from it, and
 adds the free latency of `test_free_behind_alloc_among_evicting_frees` on
 the chain build (review row Y3). Each is the worst value over every test of the
@@ -174,7 +174,7 @@ requirements.
 The edge build has RSP_SLOTS 4 and the narrow build 1, so throughput is
 judged on the default slots only. The xinit, narrow and nopool builds meet
 every bound they measure. Run filtered outside CI on the default build at
-commit c5239fc, before the REINIT gate and this commit's assertion changes,
+commit c5239fc, before the REINIT gate and the later assertion changes,
 `test_free_behind_spilled_refill` answers its batch after 5 cycles with no
 delay from the FREEs (`make -C dv test-default
 COCOTB_TEST_FILTER=test_free_behind_spilled_refill`). The longest latency of
@@ -312,21 +312,39 @@ six fakeregfile_64x64, on the RTL of ca1d118), checks that its 65 reset and
 clear copies are flops of their own, and passes `test_alloc_every_order` in
 Icarus against the reference model, started from X, with every control
 output known in reset and in the first cycle after it. The netlist is the
-synthesized one, not a routed one. Since ca1d118 the front end has taken back
-its repeat change and freezes its wait bits, the top's copy bits have new
-names and the front end has a new assertion. The run has not been repeated
-on this RTL.
+synthesized one, not a routed one. The run has not been repeated, and it does
+not cover this RTL. The allocator's synthesizable code has changed since
+ca1d118 in these ways:
+
+- The front end took back its repeat change and freezes the turn owner's
+  wait bits through a rebuild.
+- The initializer samples the reserved ranges once a build, at reset and at
+  the REINIT write.
+- Each free map registers its clear at its port, from an early clear of the
+  initializer, and its pending buffer selects the fill flags late. The probe
+  moved into `tkv_free_probe`.
+- The issue unit's free counts and capacities moved into `tkv_issue_count`,
+  and the front end's port hold into `tkv_port_hold`.
+- The front end's idle register and the response slots' pending flag no
+  longer read the decode of the payload accepted in the cycle.
+- Allocations are held at a stocked order while a FREE in flight can push a
+  block out (review row W10).
+- A CTRL.REINIT write is taken only if the initializer is done in its access
+  cycle.
+
+Assertions and the names of the top's reset and clear copies changed as
+well.
 
 The parameter sweep (`make -C dv -k -j3 sweep COMPILE_JOBS=1`, then
 `make -C dv sweep-targets`) passed every test in all 27 corners on the RTL
-of e31c227, which differs from this commit's RTL in the front end's new
-assertion and the top's copy-bit names only. Its only misses are the listed
-one-stream throughput misses. The worst figures are 16 of 20 cycles for an
-allocation, 14 of 20 for a batch behind a batch, 3 of 4 for the delay of an
-allocation by a free and 16 of 16 for a free (`test_lone_stream_back_to_back`
-at MAX_ORDER 4 and 2^12 and 2^16 pages). The 2^20-page corners run
-only `test_random_mixed` at MAX_ORDER 4 and four tests at MAX_ORDER 7, so
-they never drain the pool or measure the delay of an allocation by a free.
+of e31c227. It has not been repeated and does not cover this RTL either,
+because every change listed above but the first came after e31c227. Its
+only misses are the listed one-stream throughput misses. The worst figures
+are 16 of 20 cycles for an allocation, 14 of 20 for a batch behind a
+batch, 3 of 4 for the delay of an allocation by a free and 16 of 16 for a
+free (`test_lone_stream_back_to_back` at MAX_ORDER 4 and 2^12 and 2^16
+pages). The 2^20-page corners run only `test_random_mixed` at MAX_ORDER 4
+and four tests at MAX_ORDER 7, so they never drain the pool or measure the delay of an allocation by a free.
 The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 
 ## Translation unit
@@ -398,7 +416,8 @@ judged in the test that measures it:
 
 These come from the runs of `make -C dv test-xl_default`, `test-xl_small`,
 `test-xl_mid` and `test-xl_wide` inside `.ci/run` on 122f423, whose RTL is
-this commit's.
+this commit's apart from three assertions since dropped from
+`tkv_xlate_top`.
 Code coverage of the translation unit (`make -C dv coverage-xlate`, part of
 `make coverage`, merged over the same runs and `xl_xinit`) is 100% of lines
 and branches in every `tkv_xlate_*` unit after the exclusions in
@@ -410,7 +429,7 @@ Synthesis of the default build on ASAP7 (`make synth-xlate`) and the same
 build placed and repaired by the flow's post-placement timing repair
 (`make synth-placed-xlate`, two cores), timed at the slow corner with the
 allocator's SDC (1,876 ps, a quarter of the period on every port), on the
-RTL of 89e158f, which is this commit's:
+RTL of 89e158f, whose synthesizable code is this commit's:
 
 | Run | Cells | Macros | Area (um^2) | Flops | WNS reg to reg (ps) | WNS input to reg (ps) | WNS reg to output (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -550,5 +569,5 @@ Each item gives what is missing or missed and why.
   vector in `tkv_split_plan`. Yosys finds no combinational loop.
 - The front end has no unit testbench. The top-level tests and its formal
   harness cover it.
-- The full-size synthesis, the gate-level run and the sweep are on older
-  RTL, named beside each, and have not been repeated.
+- The gate-level run and the sweep are on older RTL, named beside each, and
+  have not been repeated, so neither covers this RTL.
