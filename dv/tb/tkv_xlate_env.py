@@ -296,6 +296,8 @@ class XlateEnv:
 
         # APB command sequences under way, which hold back random invalidations
         self.commands_active = 0
+        self.pulse_cycle: Optional[int] = None
+        self.cmd_access_cycle: Optional[int] = None
         self.figures: dict[str, Figure] = {}
         self.last_progress = 0
 
@@ -563,6 +565,7 @@ class XlateEnv:
             raise TestbenchError(f"o_inv_done in cycle {cycle} with no invalidation of the channel open")
         ticket = self.inv.open.popleft()
         ticket.done_cycle = cycle
+        self.pulse_cycle = cycle
         start = inv.accept_edge if inv.older_handshake is None else max(inv.accept_edge, inv.older_handshake)
         self.measure(
             "invalidation done after last older answer",
@@ -599,8 +602,10 @@ class XlateEnv:
         if write:
             data = int(dut.i_pwdata.value)
             strobe = int(dut.i_pstrb.value)
-            if address == REG_CMD and int(dut.o_inv_ready.value):
-                raise TestbenchError(f"o_inv_ready is high in the access cycle {cycle} of a write to CMD")
+            if address == REG_CMD:
+                self.cmd_access_cycle = cycle
+                if int(dut.o_inv_ready.value):
+                    raise TestbenchError(f"o_inv_ready is high in the access cycle {cycle} of a write to CMD")
             self.model.apb_write(cycle, address, data, strobe, error)
         else:
             value = int(dut.o_prdata.value)
@@ -613,6 +618,9 @@ class XlateEnv:
             raise TestbenchError(f"o_inv_ready is high in cycle {cycle} while {model_inv.describe()}")
         if ready and self.model.command_edge is not None and cycle == self.model.command_edge + 1:
             raise TestbenchError(f"o_inv_ready is high in cycle {cycle}, the cycle after a command was accepted")
+        # BUSY reads 0 in the pulse cycle, so only a CMD write can hold ready low there
+        if not ready and self.pulse_cycle == cycle and self.cmd_access_cycle != cycle:
+            raise TestbenchError(f"o_inv_ready is low in cycle {cycle}, the cycle of an o_inv_done pulse, with no CMD write in its access cycle")
         if ticket is None or not ready:
             return
         ticket.accept_cycle = cycle

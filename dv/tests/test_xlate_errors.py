@@ -7,7 +7,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from test_xlate_review import reads_of
+from test_xlate_review import reads_of, release_beats
 from tkv_xlate_config import current
 from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, soak_length, xlate_test
 from tkv_xlate_model import (
@@ -331,4 +331,65 @@ async def test_xlate_error_log_races(dut):
             env.fail(f"o_irq was {levels} in the two cycles after a clear {delta} edges from a PROTOCOL event, not {irq_after_clear[delta]}")
         await pop_all(env)
         await regs.write(REG_IRQ_STATUS, IRQ_MASK)
+    await env.finish()
+
+
+@xlate_test()
+async def test_xlate_freed_id_presented_again(dut):
+    """Every MSHR holds a read whose beat is held back, and misses of other
+    pairs wait unissued behind them. Each read is then let through alone,
+    OKAY or with each fault, so the oldest unissued miss takes the freed
+    MSHR and presents its ID again as early as the unit allows. The
+    subordinate refuses an ID before the cycle that starts at r+1 after its
+    beat at edge r, and every waiting lookup is judged by the model."""
+    env = await XlateEnv.create(dut, seed=37, budget=12000)
+    params = env.params
+    axi = env.axi
+    blocks = min(params.capacity_limit, 2 * (2 * params.num_mshr + 12))
+    for block in range(blocks):
+        env.map(4, block, 0x400 + block)
+    await env.start({4: blocks})
+    axi.hold_arready(1)
+    axi.config.latency = (2, 2)
+    axi.hold_beats = True
+    pairs = iter(range(blocks // 2))
+    port = 0
+
+    def miss() -> None:
+        nonlocal port
+        env.lookup(port, 4, 2 * next(pairs))
+        port = (port + 1) % params.num_ports
+
+    for _ in range(params.num_mshr):
+        miss()
+    await env.until(lambda: axi.outstanding() == params.num_mshr, 300, "every MSHR outstanding")
+    waiting = min(params.num_mshr, params.num_ports * params.rsp_depth - params.num_mshr)
+    for _ in range(waiting):
+        miss()
+    await env.cycles(12)
+
+    gaps = []
+    for fault in (None, "slverr", "decerr", "no_last", "exokay", None):
+        if axi.outstanding() != params.num_mshr:
+            env.fail(f"{axi.outstanding()} reads outstanding before the {fault or 'OKAY'} beat, not every MSHR")
+        read = min(axi.reads.values(), key=lambda pending: pending.ar_cycle)
+        if fault is not None:
+            axi.inject(fault, read.address)
+        axi.pass_addresses = {read.address}
+        beats = len(axi.history)
+        await env.until(lambda: any(beat.read is read for beat in axi.history[beats:]), 20, "the chosen read's beat")
+        axi.pass_addresses = set()
+        beat = next(beat for beat in axi.history[beats:] if beat.read is read)
+
+        await env.until(lambda: read.arid in axi.reads, 40, f"ARID {read.arid} presented again after its beat at {beat.cycle}")
+        again = next(r for r in reversed(env.model.reads) if r.arid == read.arid)
+        gaps.append(again.present_cycle - beat.cycle)
+        miss()
+
+    env.dut._log.info("IDs presented again %s cycles after their beats, the cycle that starts at r+1 being 2", gaps)
+    release_beats(env)
+    await env.settle()
+    await env.check_log_identity()
+    await pop_all(env)
+    await env.regs.write(REG_IRQ_STATUS, IRQ_MASK)
     await env.finish()
