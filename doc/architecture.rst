@@ -1591,8 +1591,10 @@ to then still run. The initializer waits until ``i_idle`` has been high for
 five cycles in a row, because the idle flags are registered and an acceptance
 in the write cycle shows up in the engine's idle AND only from the third cycle
 after it. A request answered at acceptance (a decode error) never shows up
-there, because its slot is written in the cycle that accepts it. It then
-clears and walks as after reset. The register block raises ``i_start`` only while ``o_done`` is high, so a re-initialization always starts from ``INIT_DONE`` on an engine that the last
+there, because its slot is written in the cycle that accepts it. The
+initializer then clears and walks as after reset. The register block raises
+``i_start`` only while ``o_done`` is high, so a re-initialization always
+starts from ``INIT_DONE`` on an engine that the last
 build left idle. The initializer still takes ``i_start`` in any state and
 drops the block it holds, and its unit test restarts it in the clear and in
 the walk, but no such start reaches it inside the block.
@@ -1629,7 +1631,8 @@ bits.
 ``tkv_err_log`` is a ring of eight records that takes up to two records per
 cycle, the coalescing engine's check error from X3 ahead of the front end's
 decode error, which the front end registers at acceptance (the cycles are
-in ``interface.rst``, "Error log"). A pop in the same cycle frees its place first. Its storage is not
+in ``interface.rst``, "Error log"). A pop in the same cycle frees its place
+first. Its storage is not
 reset, and the head reads as zero while the log is empty. ``o_irq`` is a
 register loaded with the OR over the bits set in both IRQ_STATUS and
 IRQ_ENABLE, and the INIT_DONE event is the rising edge of the initializer's

@@ -186,6 +186,17 @@ before it once it can go. A request that waits for nothing is accepted within
 the turn from its first valid cycle is answered within ``H + 20`` cycles of
 it.
 
+An ALLOC or BATCH that waits for the turn is accepted after at most
+NUM_STREAMS - 1 allocations of other streams have held the turn, each for at
+most its own ``H``, and then within its own ``H``, not counting the cycles
+that the fairness rule above leaves out. There is no closed form for that
+sum, because each ``H`` counts what its holder waits for in the state that it
+meets. A FREE takes no turn, and its wait at the port has no bound. It is held
+for as long as the allocation that holds the turn waits at an order that the
+FREE probes or for the order table, and while a free map from its order up is
+busy, so a run of allocations that each wait for a refill can hold it until
+the run ends.
+
 A REINIT does not restart the allocation turn. A request that still presents
 when acceptance stops keeps its place, and the count of ALLOC or BATCH
 acceptances of other streams carries on after the pool is built. Cycles from
@@ -497,9 +508,9 @@ Free counts and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``FREE_m`` is the number of free blocks of order ``m``. It is exact whenever
-STATUS.IDLE reads 1 and STATUS.INIT_BUSY reads 0. During a build it is not:
-the reset or the RAM clear sets it to 0, and it then counts the blocks that
-the walk has emitted so far.
+STATUS.IDLE reads 1 and STATUS.INIT_BUSY reads 0. During a build it is not,
+because the reset or the RAM clear sets it to 0 and it then counts the blocks
+that the walk has emitted so far.
 
 ``AVAIL_m`` is the number of order-``m`` blocks that the free pool could
 still hand out, the sum of ``FREE_j * 2^(j-m)`` over every ``j`` from ``m``
@@ -531,9 +542,9 @@ in the cycle that starts at the edge that accepts its request, and a check
 error's in the cycle in which its FREE's response is written. A record's
 ERROR or DROPPED event is in the cycle in which it arrives, and a record that
 is kept counts in ERR_LEVEL and can be read from the next cycle. A decode
-error can therefore be logged ahead of the check error of an older FREE. Records of one kind keep
-acceptance order, and a check error found in the same cycle as a decode error
-is logged first.
+error can therefore be logged ahead of the check error of an older FREE.
+Records of one kind keep acceptance order, and a check error found in the
+same cycle as a decode error is logged first.
 
 Interrupt
 ~~~~~~~~~
