@@ -1594,8 +1594,7 @@ after it. A request answered at acceptance (a decode error) never shows up
 there, because its slot is written in the cycle that accepts it. The
 initializer then clears and walks as after reset. The register block raises
 ``i_start`` only while ``o_done`` is high, so a re-initialization always
-starts from ``INIT_DONE`` on an engine that the last
-build left idle. The initializer still takes ``i_start`` in any state and
+starts from ``INIT_DONE`` on an engine that the last build left idle. The initializer still takes ``i_start`` in any state and
 drops the block it holds, and its unit test restarts it in the clear and in
 the walk, but no such start reaches it inside the block.
 ``interface.rst`` ("Reset and initialization") gives the resulting times

@@ -192,10 +192,11 @@ most its own ``H``, and then within its own ``H``, not counting the cycles
 that the fairness rule above leaves out. There is no closed form for that
 sum, because each ``H`` counts what its holder waits for in the state that it
 meets. A FREE takes no turn, and its wait at the port has no bound. It is held
-for as long as the allocation that holds the turn waits at an order that the
-FREE probes or for the order table, and while a free map from its order up is
-busy, so a run of allocations that each wait for a refill can hold it until
-the run ends.
+from the cycle after the allocation that holds the turn first waits at an
+order that the FREE probes, or for the order table, until that allocation is
+accepted, and while a free map from its order up is busy. A run of
+allocations that each wait for a refill can therefore hold it until the run
+ends.
 
 A REINIT does not restart the allocation turn. A request that still presents
 when acceptance stops keeps its place, and the count of ALLOC or BATCH
@@ -203,9 +204,10 @@ acceptances of other streams carries on after the pool is built. Cycles from
 the CTRL.REINIT write until acceptance resumes are not counted in ``H``.
 
 Latency is counted in cycles from the rising edge that accepts a request to
-the first rising edge at which its response is valid. Response backpressure
-is not part of the latency, because a response that was valid and not taken
-counts as answered.
+the first rising edge at which its response is valid, leaving out the cycles
+in which an older response of its stream is valid and not taken. Response
+backpressure is not part of the latency, because a response that was valid
+and not taken counts as answered.
 
 Operations
 ----------
@@ -532,10 +534,10 @@ a write to ERR_DROPPED is counted after the clear.
 ERR_INFO shows the oldest record: the status code in bits 2:0, the stream in
 bits 6:4, the order in bits 11:8 and the tag in bits 31:16. ERR_PAGE holds the
 32-bit ``i_req_page`` of the same request as it was at acceptance. Both read
-as zero when the log is empty, and writing ERR_POP with bit 0 set moves on to
-the next record.
+as zero when the log is empty, and a pop (see ERR_POP) moves on to the next
+record.
 
-Records are logged in the order in which the errors are found. BAD_REQUEST,
+Records are logged in the order in which they arrive. BAD_REQUEST,
 BAD_RANGE and MISALIGNED are found at acceptance, NOT_ALLOCATED and
 WRONG_ORDER in the engine a few cycles later. A decode error's record arrives
 in the cycle that starts at the edge that accepts its request, and a check
@@ -543,16 +545,15 @@ error's in the cycle in which its FREE's response is written. A record's
 ERROR or DROPPED event is in the cycle in which it arrives, and a record that
 is kept counts in ERR_LEVEL and can be read from the next cycle. A decode
 error can therefore be logged ahead of the check error of an older FREE.
-Records of one kind keep acceptance order, and a check error found in the
-same cycle as a decode error is logged first.
+Records of one kind keep acceptance order, and a check error whose record
+arrives in the same cycle as a decode error's is logged first.
 
 Interrupt
 ~~~~~~~~~
 
 IRQ_STATUS collects events. A bit is set at the end of the cycle of its
-event, so a read whose setup is in the next cycle returns it, and ``o_irq``
-follows one cycle after that when the bit is enabled. The bit stays set until
-software writes 1 to it. An event in the same cycle as the write wins, and
+event, so a read whose setup is in the next cycle returns it. The bit stays
+set until software writes 1 to it. An event in the same cycle as the write wins, and
 the bit stays set.
 
 ===  ==========  ============================================================
@@ -574,8 +575,9 @@ Reinitialization
 Writing 1 to CTRL.REINIT while STATUS.INIT_BUSY reads 0 rebuilds the pool
 from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls
 in the cycle after the write, and every request accepted before it runs to
-completion and is answered as usual. Once STATUS.IDLE would read 1, every live allocation is discarded and
-the initializer runs as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
+completion and is answered as usual. Once the engine is idle (see "Reset and
+initialization"), every live allocation is discarded and the initializer runs
+as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
 from the write until the pool is built, and acceptance then resumes.
 CTRL.REINIT reads 0 during the build after a reset. Writing 0 has no effect.
 Responses that are valid and not yet taken stay valid. The error log,

@@ -147,8 +147,8 @@ Scenario-Based Fault Injection Platform and Its Application Study*, Section 3.
 The simulation figures come from one run of the top-level tests of
 `make test` (`make -k -j8 top-sim`, then `make -C dv coverage` and
 `make -C dv targets`) on a clean clone of commit 2369d36, whose allocator
-RTL is this commit's. The run of `.ci/run` on 122f423 gave the same worst values in the
-latency, throughput and fairness rows, which were read again from it, and
+RTL is this commit's. The run of `.ci/run` on 122f423 gave the same worst
+values in the latency, throughput and fairness rows, which were read again from it, and
 adds the free latency of `test_free_behind_alloc_among_evicting_frees` on
 the chain build (review row Y3). Each is the worst value over every test of the
 build that measures it. Latency is counted from the accepting clock edge to
@@ -344,7 +344,8 @@ are 16 of 20 cycles for an allocation, 14 of 20 for a batch behind a
 batch, 3 of 4 for the delay of an allocation by a free and 16 of 16 for a
 free (`test_lone_stream_back_to_back` at MAX_ORDER 4 and 2^12 and 2^16
 pages). The 2^20-page corners run only `test_random_mixed` at MAX_ORDER 4
-and four tests at MAX_ORDER 7, so they never drain the pool or measure the delay of an allocation by a free.
+and four tests at MAX_ORDER 7, so they never drain the pool or measure the
+delay of an allocation by a free.
 The sweep took about 2 hours 12 minutes on three jobs of a shared machine.
 
 ## Translation unit
@@ -554,8 +555,12 @@ Each item gives what is missing or missed and why.
 - `H` is loose (holds of 12 to 43 cycles against bounds of 209 to 640), and
   the one-block-per-level-1-word layout is checked at 2^14 and 2^20 pages
   only, because smaller pools have too few level-1 words.
-- The time from `i_req_valid` to the response is bounded only for a request
-  that holds the allocation turn from its first valid cycle (`H` + 20).
+- The time from `i_req_valid` to the response has a closed form only for a
+  request that holds the allocation turn from its first valid cycle (`H` +
+  20). An allocation that waits for the turn is bounded by the `H` of the
+  holders ahead of it, and a FREE's wait at the port has no bound. A run of
+  allocations that each wait for a refill holds a FREE that probes their
+  order until the run ends. This was found by reading the design.
 - `i_pprot` is always driven 0, and the delay of an allocation by a free is
   measured by `test_full_pool_free_then_alloc` and the refill tests only.
 - `make coverage` measures lines and branches only, and Verilator counts no
