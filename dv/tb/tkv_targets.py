@@ -100,6 +100,10 @@ FIGURES = {
     "port hold": False,
     "valid to response": False,
     "free valid to response": False,
+    # A FREE's wait at the port from its first valid cycle, and the ALLOCs
+    # accepted past it in that time
+    "free port hold": False,
+    "allocations past held free": False,
     # H of the state that the test builds, and H plus the allocation bound
     # for a request that holds the turn from its first valid cycle. On a
     # quiet engine the request waits for nothing, and over one free block

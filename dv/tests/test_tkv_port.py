@@ -1062,3 +1062,224 @@ async def test_reinit_turn_among_free_flood(dut):
     dut._log.info("%d rounds, %d across a rebuild, FREEs accepted after the rebuild before the allocation %s", rounds, spanned, freed_before)
     await env.free_all()
     await env.finish()
+
+
+
+# Pages of one level-1 word at order 0. Over one free block per leaf word
+# the walker brings about one block a cycle, and at 2^14 pages no FREE was
+# held for more than 7 cycles (make -C dv test-mid), so only the level-1
+# layout is run.
+LEVEL1_WORD_PAGES = 64 * 64
+SCATTER_WORDS = 256
+
+# The first FREE rises once the ALLOCs have taken twice the queue, so that
+# the walker is already behind them. FREEs follow one at a time, each rising
+# a few cycles later in the ALLOCs' pattern than the one before, while more
+# than twice the queue of ALLOCs is still to be accepted.
+FREE_RISES_AFTER = 2 * QUEUE_DEPTH
+SCATTER_WORDS_MIN = FREE_RISES_AFTER + 2 * QUEUE_DEPTH
+ALLOCATING_STREAMS = 3
+FREE_PHASES = 11
+
+# Far enough back to see every request that still holds a slot
+SLOT_LOOKBACK = 200
+
+
+def _refill_starve_not_run(build) -> Optional[str]:
+    if build.num_streams < 2:
+        return "the FREE needs a stream of its own beside the allocating streams, and NUM_STREAMS is 1"
+    if build.num_pages < SCATTER_WORDS_MIN * LEVEL1_WORD_PAGES:
+        return (
+            f"one free block in each of {SCATTER_WORDS_MIN} level-1 words needs {SCATTER_WORDS_MIN * LEVEL1_WORD_PAGES} pages, "
+            f"and NUM_PAGES is {build.num_pages}"
+        )
+    return None
+
+
+def scatter_words(env: Env, word: int, limit: int) -> list[int]:
+    """First page of every word, up to the limit, whose top-order blocks are
+    all in the initial pool. A word smaller than a top block is taken only
+    with every other word of its block."""
+    build = env.build
+    top = build.max_order - 1
+    size = 1 << top
+    initial = {page for page, order in env.model.initial_blocks if order == top}
+    bases = []
+    for base in range(0, build.num_pages, word):
+        block = base & ~(size - 1)
+        if all(page in initial for page in range(block, block + max(word, size), size)):
+            bases.append(base)
+    per_block = max(1, size // word)
+    return bases[: limit // per_block * per_block]
+
+
+async def scatter_pool(env: Env, bases: list[int], word: int) -> None:
+    """One free order-0 block at the start of every word given, and nothing
+    else free. The next page stays live as its buddy, and the two after it
+    are live order-0 blocks, so a FREE of either merges with nothing."""
+    build = env.build
+    model = env.model
+    top = build.max_order - 1
+    size = 1 << top
+    span = min(word, size)
+
+    # A pool of top blocks alone is taken apart as it is. Any other is
+    # drained first, and the top blocks that hold the words are freed again.
+    if any(order != top for _, order in model.initial_blocks):
+        await drain_pool(env)
+        blocks = sorted({page for base in bases for page in range(base & ~(size - 1), base + max(word, size), size)})
+        for index, page in enumerate(blocks):
+            env.send(Request(Op.FREE, order=top, page=page), index % env.streams)
+        await env.settle()
+
+    # Lowest-first allocation takes the words apart in order, because the
+    # pieces left free rise in size with their address. The ALLOCs of one
+    # word take one piece each, so they can go on every stream at once.
+    others = list(range(1, env.streams))
+    for base in bases:
+        batch = env.send(Request(Op.BATCH, order=0, count=4, gap=0), 0)
+        while batch.accept_cycle is None:
+            await env.cycles(1)
+        step = [Request(Op.ALLOC, order=order, gap=0) for order in range(2, span.bit_length() - 1)]
+        rest = word // size - 1
+        while rest > 0:
+            step.append(Request(Op.BATCH, order=top, count=min(BATCH_MAX, rest), gap=0))
+            rest -= BATCH_MAX
+        tickets = [env.send(request, others[index % len(others)]) for index, request in enumerate(step)]
+        while any(t.accept_cycle is None for t in tickets):
+            await env.cycles(1)
+    await drain_pool(env)
+    for base in bases:
+        if any(model.live.get(base + offset) != 0 for offset in range(4)):
+            env.fail(f"pages {base} to {base + 3} are not four live order-0 blocks")
+
+    for index, page in enumerate(bases):
+        env.send(Request(Op.FREE, order=0, page=page), index % env.streams)
+    await env.settle()
+    counts = [model.free_count(order) for order in range(build.max_order)]
+    if model.free_blocks(0) != bases or any(counts[1:]):
+        env.fail(f"the scattered layout left free blocks {model.free_blocks(0)[:4]} at order 0 and counts {counts}")
+
+
+def held_allocation_cycles(env: Env, tickets: list[Ticket], first: int, last: int) -> list[int]:
+    """Cycles from first up to last in which nothing was accepted while one
+    of the ALLOCs had been valid since the cycle before with a response slot
+    to spare. A slot counts as busy one cycle longer than the interface
+    says, so a counted cycle is never the stream's own slot limit."""
+    history = [t for t in env.scoreboard.history if t.accept_cycle is not None and t.accept_cycle >= first - SLOT_LOOKBACK]
+    accepted = {t.accept_cycle for t in history}
+    slots = env.build.rsp_slots
+    cycles = []
+    for cycle in range(first, last):
+        if cycle in accepted:
+            continue
+        for ticket in tickets:
+            if ticket.present_cycle is None or not ticket.present_cycle < cycle < ticket.accept_cycle:
+                continue
+            if cycle in ticket.own_held_cycles:
+                continue
+            busy = sum(
+                1
+                for other in history
+                if other.stream == ticket.stream and other.accept_cycle < cycle and (other.taken_cycle is None or other.taken_cycle >= cycle - 2)
+            )
+            if busy < slots:
+                cycles.append(cycle)
+                break
+    return cycles
+
+
+@tkv_test(not_run=_refill_starve_not_run)
+async def test_free_held_behind_refilling_allocations(dut):
+    """One free order-0 block in each of up to 256 level-1 words, and
+    nothing else free. Streams 1 to 3 present ALLOCs of order 0 back to
+    back with responses taken at once, so they outrun the walker and wait
+    for it. Once they have taken twice the queue, stream
+    0 presents FREEs of live order-0 blocks one at a time, each at another
+    point of the ALLOCs' pattern. The latency of every FREE and the fairness
+    of the ALLOCs are bounded. A FREE's wait at the port has no bound and is
+    measured, with the ALLOCs accepted past it."""
+    env = await Env.create(dut, seed=127, budget=20_000, name="free held behind refilling allocations")
+    build = env.build
+    model = env.model
+    word = LEVEL1_WORD_PAGES
+
+    # One free order-0 block per word
+    bases = scatter_words(env, word, SCATTER_WORDS)
+    if len(bases) < SCATTER_WORDS_MIN:
+        env.fail(f"only {len(bases)} words of {word} pages lie in top blocks of the initial pool, {SCATTER_WORDS_MIN} needed")
+    await scatter_pool(env, bases, word)
+    holding = {page // word for page in model.free_blocks(0)}
+    if len(holding) != len(bases):
+        env.fail(f"{len(holding)} words of {word} pages hold a free order-0 block, {len(bases)} intended")
+    await quiet_engine(env)
+    await env.check_free_counts()
+
+    # The ALLOCs back to back, then the FREEs among them
+    allocating = list(range(1, min(env.streams, ALLOCATING_STREAMS + 1)))
+    allocations = [env.send(Request(Op.ALLOC, order=0, gap=0), allocating[index % len(allocating)]) for index in range(len(bases))]
+    while sum(t.accept_cycle is not None for t in allocations) < FREE_RISES_AFTER:
+        await env.cycles(1)
+    frees: list[Ticket] = []
+    spare = [base + 2 for base in reversed(bases)]
+    while spare and sum(t.accept_cycle is None for t in allocations) > 2 * QUEUE_DEPTH:
+        if frees:
+            await env.cycles(len(frees) * 3 % FREE_PHASES)
+        frees.append(env.send(Request(Op.FREE, order=0, page=spare.pop(0), gap=0), 0))
+        # The cycle watchdog fails the test if the FREE is never accepted
+        while frees[-1].accept_cycle is None:
+            await env.cycles(1)
+    await env.settle()
+    if not frees:
+        env.fail("the ALLOCs were all accepted before a FREE could rise among them")
+    for ticket in allocations + frees:
+        env.expect(ticket, Status.OK)
+
+    # The case was built
+    first = frees[0]
+    left = len(bases) - sum(t.accept_cycle < first.present_cycle for t in allocations)
+    if left <= QUEUE_DEPTH:
+        env.fail(f"the first FREE rose at cycle {first.present_cycle} with {left} free order-0 blocks left, so all of them could be queued")
+    run_start = min(t.present_cycle for t in allocations)
+    run_end = max(t.accept_cycle for t in allocations)
+    held = held_allocation_cycles(env, allocations, run_start, run_end)
+    if not [cycle for cycle in held if cycle < first.accept_cycle]:
+        env.fail(
+            f"the first FREE, presented at cycle {first.present_cycle}, was accepted at cycle {first.accept_cycle} "
+            "before any ALLOC was held at the port with a response slot to spare"
+        )
+
+    # Figures
+    bound = free_bound(build.max_order)
+    rows = []
+    for ticket in frees:
+        past = [t for t in allocations if ticket.present_cycle <= t.accept_cycle < ticket.accept_cycle]
+        waiting = [cycle for cycle in held if ticket.present_cycle <= cycle < ticket.accept_cycle]
+        left = len(bases) + frees.index(ticket) - sum(t.accept_cycle < ticket.present_cycle for t in allocations)
+        detail = (
+            f"FREE order 0 page {ticket.request.page} on stream 0 over one free block in each of {len(bases)} words of {word} pages, "
+            f"presented at cycle {ticket.present_cycle} with {left} free order-0 blocks, accepted at cycle {ticket.accept_cycle}"
+        )
+        env.measure("free port hold", ticket.port_hold, None, detail)
+        env.measure("allocations past held free", len(past), None, detail)
+        env.measure("free latency", ticket.latency, bound, detail)
+        rows.append(f"{ticket.present_cycle}+{ticket.port_hold}/{len(past)}/{len(waiting)}/{ticket.latency}")
+    dut._log.info(
+        "%d ALLOCs of order 0 on streams %s accepted from cycle %d to %d at %.2f cycles each, %d cycles with an ALLOC held "
+        "and nothing accepted, fairness worst %s",
+        len(allocations),
+        allocating,
+        min(t.accept_cycle for t in allocations),
+        run_end,
+        env.throughput(allocations),
+        len(held),
+        env.fairness_worst[0] if env.fairness_worst else None,
+    )
+    dut._log.info(
+        "%d FREEs as first valid cycle + port hold / ALLOCs accepted meanwhile / held ALLOC cycles meanwhile / latency "
+        "against %d: %s",
+        len(frees),
+        bound,
+        " ".join(rows),
+    )
+    await env.finish()
