@@ -195,8 +195,8 @@ meets. A FREE takes no turn, and its wait at the port has no bound. It is held
 from the cycle after the allocation that holds the turn first waits at an
 order that the FREE probes, or for the order table, until that allocation is
 accepted, and while a free map from its order up is busy. A run of
-allocations that each wait for a refill can therefore hold it until the run
-ends.
+allocations that each wait for a refill can therefore hold it for many of
+their turns.
 
 A REINIT does not restart the allocation turn. A request that still presents
 when acceptance stops keeps its place, and the count of ALLOC or BATCH

@@ -77,7 +77,7 @@ BUILDS = {
         reset_rounds=1,
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
         "|test_alternating_alloc_free|test_frees_behind_batch|test_frees_back_to_back_all_streams"
-        "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order"
+        "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order|test_free_held_behind_refilling_allocations"
         "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow|test_reg_reinit_under_traffic",
     ),
     "small": Build(

@@ -560,7 +560,12 @@ Each item gives what is missing or missed and why.
   20). An allocation that waits for the turn is bounded by the `H` of the
   holders ahead of it, and a FREE's wait at the port has no bound. A run of
   allocations that each wait for a refill holds a FREE that probes their
-  order until the run ends. This was found by reading the design.
+  order. With one free order-0 block in each of 256 level-1 words and three
+  streams allocating at order 0, `test_free_held_behind_refilling_allocations`
+  saw an order-0 FREE held 97 cycles at the port while 49 allocations were
+  accepted past it (`make -C dv test-default`). Most of its FREEs waited 2
+  to 12 cycles, because the hold depends on the cycle in which the FREE
+  rises. Its latency from acceptance stays within the bound.
 - `i_pprot` is always driven 0, and the delay of an allocation by a free is
   measured by `test_full_pool_free_then_alloc` and the refill tests only.
 - `make coverage` measures lines and branches only, and Verilator counts no
