@@ -873,6 +873,38 @@ Sixth review
        nothing is accepted before the pool is built.
      - Every reset of ``make test``
 
+Seventh review
+--------------
+
+A read of the port hold against the interface's rules for requests that do
+not hold the allocation turn found the row below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - A FREE takes no turn, and the port holds it while the allocation that
+       holds the turn waits at an order that the FREE probes, so allocations
+       that each wait for a refill can keep it out. Default build, one free
+       order-0 block in each of 256 level-1 words, streams 1 to 3 sending
+       ALLOCs of order 0 back to back and stream 0 sending FREEs of order 0:
+       one FREE was held 97 cycles at the port while 49 ALLOCs were accepted
+       past it.
+     - Medium
+     - None in this change. Every latency bound counts from acceptance and
+       is met, and the interface now says that a FREE's wait at the port has
+       no bound. A bound would need an age limit on a held FREE that stops
+       the turn from passing to a new allocation. The wait is listed in the
+       README's known issues.
+     - ``test_free_held_behind_refilling_allocations`` (``make -C dv
+       test-default``), which records the wait as a figure with no bound
+
 Translation unit
 ----------------
 
