@@ -102,6 +102,9 @@ def init_walk(model: BuddyModel) -> tuple[int, int]:
 
 ALLOCATING = (Op.ALLOC, Op.BATCH)
 
+# Answered at acceptance, with the response written by the accepting edge
+DECODE_ERRORS = (Status.BAD_REQUEST, Status.BAD_RANGE, Status.MISALIGNED)
+
 # A batch accepted within this many cycles of an older batch of its order
 # counts as following it
 BATCH_FOLLOW_CYCLES = 64
@@ -339,6 +342,8 @@ class Scoreboard:
         self.expected: list[deque[Ticket]] = [deque() for _ in range(self.build.num_streams)]
         self.history: list[Ticket] = []
         self.held_intervals: list[deque[tuple[int, int]]] = [deque() for _ in range(self.build.num_streams)]
+        # Cycle that took the last response of each stream
+        self.last_taken: list[Optional[int]] = [None] * self.build.num_streams
         self.applied = 0
         # TKV_TRACE=1 logs every acceptance and response
         self.trace = os.environ.get("TKV_TRACE") == "1"
@@ -351,6 +356,7 @@ class Scoreboard:
         self.env.cover.reset()
         for held in self.held_intervals:
             held.clear()
+        self.last_taken = [None] * self.build.num_streams
         for queue in self.expected:
             queue.clear()
 
@@ -402,9 +408,19 @@ class Scoreboard:
         ticket.taken_cycle = cycle
         ticket.status = status
         ticket.pages = pages[:count]
+        older_taken = self.last_taken[stream]
+        self.last_taken[stream] = cycle
 
         expected_count = len(ticket.expected_pages)
         problems = []
+
+        # A decode error is written by the edge that accepts it. It shows in
+        # the next cycle, or in the one after the older response of its
+        # stream is taken if that one still waits.
+        if ticket.expected_status in DECODE_ERRORS:
+            due = ticket.accept_cycle + 1 if older_taken is None else max(ticket.accept_cycle + 1, older_taken + 1)
+            if first_cycle != due:
+                problems.append(f"first valid in cycle {first_cycle} against {due} for a decode error")
         if tag != ticket.request.tag:
             problems.append(f"tag {tag} against {ticket.request.tag}")
         if status != ticket.expected_status:
@@ -612,8 +628,7 @@ class Env:
 
     def _apply_reset(self) -> None:
         if not self.in_reset:
-            decode_errors = (Status.BAD_REQUEST, Status.BAD_RANGE, Status.MISALIGNED)
-            if any(t.accept_cycle == self.cycle and t.expected_status in decode_errors for queue in self.scoreboard.expected for t in queue):
+            if any(t.accept_cycle == self.cycle and t.expected_status in DECODE_ERRORS for queue in self.scoreboard.expected for t in queue):
                 tkv_cover.hit("review.V1")
             self.reset_edges = 0
             self.in_reset = True
@@ -790,7 +805,12 @@ class Env:
         the ports. The engine is busy in the cycle before a response shows
         when that response was not waiting behind an older one of its stream
         and was not written at acceptance, so W is at least 2 + b - write for
-        the last such busy cycle b from write - 2 on. The engine's pending
+        the last such busy cycle b from write - 2 on. Any other request
+        waits in the engine in the cycle after its acceptance, so one
+        accepted from write - 3 to the write cycle gives W of 2 or more even
+        when its response waited behind an older one. Decode errors are
+        answered at acceptance and leave no work in the engine, so they bound
+        W neither way. The engine's pending
         map and table updates and queue refills are not visible, so the
         upper bound adds their drain time to the last response. Requests
         accepted before the last initialization ended are left out, because
@@ -803,11 +823,14 @@ class Env:
         previous: dict[int, Ticket] = {}
         busy_until: Optional[int] = None
         shown_by: Optional[int] = None
+        recent = False
         for ticket in sorted(tickets, key=lambda t: t.accept_cycle):
             older = previous.get(ticket.stream)
             previous[ticket.stream] = ticket
-            if ticket.accept_cycle <= after:
+            if ticket.accept_cycle <= after or ticket.expected_status in DECODE_ERRORS:
                 continue
+            if ticket.accept_cycle >= write - 3:
+                recent = True
             if ticket.response_cycle is None:
                 shown_by = self.cycle
                 continue
@@ -818,16 +841,20 @@ class Env:
                 busy_until = last if busy_until is None else max(busy_until, last)
 
         low = 0 if busy_until is None or busy_until < write - 2 else max(2, 2 + busy_until - write)
+        if recent:
+            low = max(low, 2)
         drain = idle_drain_bound(self.build.num_pages)
         if shown_by is None:
-            # Nothing accepted since the engine was last idle at the end of an initialization
+            # Nothing but decode errors accepted since the engine was last idle at the end of an initialization
             idle_by = self.init_done_cycle if self.init_done_cycle is not None else write
-            reason = f"no request accepted since the initialization that ended by cycle {idle_by}"
+            reason = f"no request other than a decode error accepted since the initialization that ended by cycle {idle_by}"
         else:
             idle_by = shown_by + drain
             reason = f"last response valid at cycle {shown_by}, plus {drain} cycles of drain"
         if busy_until is not None:
             reason += f", engine busy in cycle {busy_until}"
+        if recent:
+            reason += f", a request other than a decode error accepted from cycle {write - 3} on"
         high = 0 if idle_by <= write - 2 else 2 + max(0, idle_by - (write + 1))
         return low, max(low, high), reason
 
@@ -1325,7 +1352,11 @@ class Env:
                 last_batch[request.order] = ticket.accept_cycle
             if ticket.response_cycle is None:
                 continue
-            # The allocation bound holds whenever the blocks exist, so only OK allocations are timed
+            # The allocation bound holds whenever the blocks exist, and NO_SPACE has a figure of its own
+            if request.op in ALLOCATING and ticket.expected_status == Status.NO_SPACE:
+                detail = f"{ticket.request.describe()} on stream {ticket.stream} accepted at cycle {ticket.accept_cycle}"
+                self.measure("no space latency", ticket.latency, ALLOC_BOUND, detail)
+                continue
             if request.op in ALLOCATING and ticket.expected_status != Status.OK:
                 continue
             figure, bound = bounds[Op(request.op)]

@@ -89,6 +89,7 @@ FIGURES = {
     "alloc latency": False,
     "batch latency": False,
     "batch latency behind batch": False,
+    "no space latency": False,
     "free latency": False,
     "alloc delay by free": False,
     "cycles per request": False,
