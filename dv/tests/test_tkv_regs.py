@@ -29,7 +29,7 @@ from tkv_env import (
     init_walk,
     tkv_test,
 )
-from tkv_helpers import copy_request, lane, prepare, present_at, quiet_engine, timeline
+from tkv_helpers import copy_request, lane, mid_cycle, prepare, present_at, quiet_engine, timeline
 from tkv_model import BuddyModel, Op, Status
 from tkv_reg_model import (
     AVAIL,
@@ -64,6 +64,7 @@ from tkv_reg_model import (
     merge_bytes,
     precedes,
 )
+from tkv_targets import ALLOC_BOUND, free_bound
 from tkv_traffic import RandomTraffic, drain_pool, order_weights
 
 
@@ -476,7 +477,8 @@ async def test_reg_reset_restores(dut):
 
 async def watch_init(bench: Bench) -> tuple[int, int]:
     """Follow a reset: return its first cycle and the number of polls that
-    saw the pool still being built, with INIT_DONE clear in each of them."""
+    saw the pool still being built, with INIT_DONE and CTRL.REINIT clear in
+    each of them."""
     env, port = bench.env, bench.port
     while not env.in_reset:
         await RisingEdge(env.dut.i_clk)
@@ -485,12 +487,15 @@ async def watch_init(bench: Bench) -> tuple[int, int]:
         await RisingEdge(env.dut.i_clk)
     polls = 0
     while True:
-        irq, status = await port.run([Transfer(IRQ_STATUS), Transfer(STATUS)])
-        if irq.error or status.error:
+        irq, ctrl, status = await port.run([Transfer(IRQ_STATUS), Transfer(CTRL), Transfer(STATUS)])
+        if irq.error or ctrl.error or status.error:
             bench.fail(f"register read returned PSLVERR during initialization at cycle {status.cycle}")
         busy = status.value & STATUS_INIT_BUSY
         if busy and irq.value & IRQ_INIT_DONE:
             bench.fail(f"IRQ_STATUS.INIT_DONE read 1 at cycle {irq.cycle} and STATUS.INIT_BUSY 1 after it at cycle {status.cycle}")
+        # No REINIT was written, so the build after the reset never shows in CTRL
+        if ctrl.value & CTRL_REINIT:
+            bench.fail(f"CTRL.REINIT read 1 at cycle {ctrl.cycle} in the build after a reset")
         if not busy:
             break
         polls += 1
@@ -1334,6 +1339,162 @@ async def test_reg_error_log_tie(dut):
     if not spread_around(seen):
         env.fail(f"the pairs did not put the decode error before, with and after the check error: {seen}")
     await bench.write(IRQ_ENABLE, 0)
+    await bench.finish()
+
+
+# Record arrival and response order
+
+
+async def error_arrival(bench: Bench, kind: str, request: Request) -> None:
+    """ERR_LEVEL and IRQ_STATUS read in every cycle around one error, over
+    two runs a register, with ERROR enabled and o_irq sampled in every cycle.
+    The same request serves every run, so its arrival keeps its distance from
+    the presentation. The bit is set at the end of the arrival cycle, a read
+    with its setup in the next cycle returns it and o_irq rises one cycle
+    later."""
+    env, port, regs = bench.env, bench.port, bench.regs
+    reads = (free_bound(env.build.max_order) + 8) // 2 + 2
+    seen: dict[str, set[int]] = {}
+    wrong = []
+
+    for address in (ERR_LEVEL, IRQ_STATUS):
+        for phase in (0, 1):
+            await bench.quiesce()
+            await bench.pop_all()
+            await bench.write(IRQ_ENABLE, IRQ_ERROR)
+            await bench.write(IRQ_STATUS, IRQ_ALL)
+            await env.cycles(4)
+            if env.scoreboard.expected[0]:
+                raise TestbenchError("stream 0 still has a response outstanding")
+
+            presented = env.cycle + 6
+            reader = cocotb.start_soon(port.run([Transfer(address) for _ in range(reads)], at=presented + phase))
+            ticket = await submit_at(env, copy_request(request), 0, presented)
+            transfers = await reader
+            await env.settle()
+            env.expect(ticket, Status.BAD_REQUEST if kind == "decode" else Status.NOT_ALLOCATED)
+            arrival = ticket.accept_cycle + 1 if kind == "decode" else ticket.response_cycle
+            what = (
+                f"{kind} error {ticket.request.describe()} accepted at cycle {ticket.accept_cycle}, response valid from "
+                f"{ticket.response_cycle}, record due in cycle {arrival}"
+            )
+
+            for transfer in transfers:
+                setup = transfer.cycle - 1
+                due = setup > arrival
+                expected = int(due) if address == ERR_LEVEL else IRQ_ERROR * due
+                if transfer.error or transfer.value != expected:
+                    wrong.append(f"{what}: {regs.name(address)} with setup cycle {setup} read 0x{transfer.value:x}, expected 0x{expected:x}")
+                seen.setdefault(regs.name(address), set()).add(setup - arrival)
+            for cycle in range(presented - 1, transfers[-1].cycle + 1):
+                expected = int(cycle >= arrival + 2)
+                if port.irq.get(cycle) != expected:
+                    wrong.append(f"{what}: o_irq {port.irq.get(cycle)} in cycle {cycle}, expected {expected}")
+            env.dut._log.info("%s: %s read around the arrival, phase %d", what, regs.name(address), phase)
+
+    for name, offsets in sorted(seen.items()):
+        if not {-1, 0, 1} <= offsets:
+            env.fail(f"the {name} reads around a {kind} error missed a setup cycle next to the arrival, offsets seen {sorted(offsets)}")
+    for line in wrong:
+        env.dut._log.error("%s", line)
+    if wrong:
+        env.fail(f"{len(wrong)} reads or o_irq samples differ from the arrival of a {kind} error: " + "; ".join(wrong[:4]))
+    await bench.quiesce()
+    await bench.pop_all()
+    await bench.write(IRQ_ENABLE, 0)
+
+
+@tkv_test()
+async def test_reg_decode_error_arrival(dut):
+    """A decode error's record arrives in the cycle that starts at the edge
+    that accepts its request."""
+    bench = await Bench.create(dut, seed=321, budget=10_000, name="decode error arrival")
+    rng = bench.rng
+    await error_arrival(bench, "decode", Request(3, order=rng.randrange(16), page=rng.getrandbits(32)))
+    await bench.finish()
+
+
+@tkv_test()
+async def test_reg_check_error_arrival(dut):
+    """A FREE answered NOT_ALLOCATED leaves its record in the cycle in which
+    its response is written, the first cycle in which it is valid, because
+    stream 0 has no older response waiting."""
+    bench = await Bench.create(dut, seed=322, budget=10_000, name="check error arrival")
+    await error_arrival(bench, "check", check_error(bench, bench.rng))
+    await bench.finish()
+
+
+@tkv_test(not_run=lambda build: "one response slot per stream" if build.rsp_slots < 2 else None)
+async def test_reg_response_behind_older(dut):
+    """Two requests on stream 0 with i_rsp_ready low until STATUS.IDLE shows
+    both responses written. The first is then taken, and the second must be
+    valid in the cycle after. STATUS is read in every cycle while the first
+    waits to be written, where IDLE must read 0."""
+    bench = await Bench.create(dut, seed=323, budget=20_000, name="response behind older")
+    env, port = bench.env, bench.port
+    build = env.build
+    monitor = env.monitors[0]
+    wait = max(ALLOC_BOUND, free_bound(build.max_order)) + 4
+    pairs = [
+        (lambda: Request(Op.ALLOC, order=0), lambda: Request(Op.ALLOC, order=1)),
+        (lambda: Request(Op.BATCH, order=0, count=4), lambda: Request(Op.FREE, order=0, page=live[-1])),
+        (lambda: Request(Op.ALLOC, order=0), lambda: Request(3, order=0)),
+    ]
+    live: list[int] = []
+    checked = 0
+
+    for index, (first_make, second_make) in enumerate(pairs * 2):
+        phase = index // len(pairs)
+        await bench.quiesce()
+        if not live:
+            ticket = await env.do(Request(Op.ALLOC, order=0))
+            env.expect(ticket, Status.OK)
+            live.extend(ticket.pages)
+        await env.cycles(4)
+
+        monitor.ready_probability = 0.0
+        presented = env.cycle + 6
+        reader = cocotb.start_soon(port.run([Transfer(STATUS) for _ in range(12)], at=presented + phase))
+        first = await submit_at(env, first_make(), 0, presented)
+        request = second_make()
+        request.gap = 0
+        second = env.send(request, 0)
+        transfers = await reader
+        while second.accept_cycle is None:
+            await env.cycles(1)
+        while env.cycle < second.accept_cycle + wait:
+            await env.cycles(1)
+        status = await port.read(STATUS)
+        if not status & STATUS_IDLE:
+            env.fail(f"STATUS reads 0x{status:x} {env.cycle - second.accept_cycle} cycles after the second request was accepted")
+        if monitor.held is None or first.done or second.done:
+            raise TestbenchError("the first response is not waiting at the port with ready held low")
+
+        await mid_cycle(env)
+        monitor.ready_probability = 1.0
+        release = env.cycle + 1
+        await env.settle()
+        what = f"{timeline([first, second])}, ready held low up to cycle {release - 1}"
+        if first.taken_cycle != release:
+            env.fail(f"{what}: the first response was taken at cycle {first.taken_cycle}, expected {release}")
+        if second.response_cycle != first.taken_cycle + 1:
+            env.fail(f"{what}: the second response was valid from cycle {second.response_cycle}, expected {first.taken_cycle + 1}")
+        if first.request.op != Op.FREE and first.status == Status.OK:
+            live.extend(first.pages)
+        if second.request.op == Op.FREE:
+            live.pop()
+
+        for transfer in transfers:
+            setup = transfer.cycle - 1
+            if first.accept_cycle < setup < first.response_cycle:
+                checked += 1
+                if transfer.value & STATUS_IDLE:
+                    env.fail(f"{what}: STATUS.IDLE reads 1 in cycle {setup}, before the first response is written")
+        dut._log.info("%s: second response valid in the cycle after the first was taken", what)
+
+    if not checked:
+        env.fail("no STATUS read fell between the first request's acceptance and its response")
+    await bench.quiesce()
     await bench.finish()
 
 

@@ -392,6 +392,72 @@ async def test_reinit_with_alloc_in_write_cycle(dut):
     await env.finish()
 
 
+@tkv_test()
+async def test_reinit_with_decode_error_in_write_cycle(dut):
+    """CTRL.REINIT written on a quiet engine in the cycle that accepts a lone
+    request with operation code 3. The request is answered BAD_REQUEST at
+    acceptance and leaves the engine idle, so W is 0 and STATUS.INIT_BUSY
+    reads 0 from the cycle after the write plus C + 2(B+J) + 20. Two
+    rebuilds read STATUS one cycle apart around that cycle, so that together
+    they pin it."""
+    env = await Env.create(dut, seed=719, budget=20_000, name="reinit with decode error in write cycle")
+    watch = PortWatch(env)
+    port = RegisterPort(env, 7191)
+    build = env.build
+    length = reinit_build_cycles(build, build_parameters(build))
+    pinned = []
+
+    for attempt in range(6):
+        phase = len(pinned)
+        await quiet_engine(env)
+        planned = env.cycle + 8
+        probe = await present_at(env, Request(3, order=0), 0, planned)
+        await env.settle()
+        env.expect(probe, Status.BAD_REQUEST)
+        delay = probe.accept_cycle - planned
+        await quiet_engine(env)
+
+        planned = env.cycle + 8
+        write_at = planned + delay
+        writer = cocotb.start_soon(port.write(ADDR_CTRL, CTRL_REINIT, at=write_at))
+        ticket = await present_at(env, Request(3, order=0), 0, planned)
+        await writer
+        env.budget += env.init_budget()
+        met = ticket.accept_cycle == write_at
+        if met:
+            env.note_reinit(write_at, (0, f"a quiet engine and only a decode error accepted in the write cycle {write_at}"))
+        else:
+            env.note_reinit(write_at)
+        env.scoreboard.model = BuddyModel(build.num_pages, build.max_order, reserved=build.reserved)
+        what = f"REINIT written at cycle {write_at} with a request of operation code 3 presented at {planned}"
+
+        # INIT_BUSY is 1 up to write + length and 0 from the cycle after
+        end = write_at + 1 + length
+        reads = await port.run([Transfer(ADDR_STATUS), Transfer(ADDR_STATUS)], at=end - phase)
+        await finish_reinit(env, watch, write_at, what)
+        await env.settle()
+        env.expect(ticket, Status.BAD_REQUEST)
+        if not met:
+            dut._log.info("%s: accepted at %d, not in the write cycle, attempt %d", what, ticket.accept_cycle, attempt)
+            continue
+        for transfer in reads:
+            setup = transfer.cycle - 1
+            busy = transfer.value & STATUS_INIT_BUSY
+            if transfer.error or busy != int(setup < end):
+                env.fail(
+                    f"{what}, accepted in the write cycle and answered BAD_REQUEST at cycle {ticket.response_cycle}: STATUS read "
+                    f"with setup cycle {setup} gave INIT_BUSY {busy}, the idle wait of 0 gives 1 up to cycle {end - 1} and 0 from {end}"
+                )
+        dut._log.info("%s: INIT_BUSY by setup cycle %s, first 0 expected at %d", what, [(t.cycle - 1, t.value & STATUS_INIT_BUSY) for t in reads], end)
+        pinned.append(write_at)
+        if len(pinned) == 2:
+            break
+    if len(pinned) < 2:
+        env.fail(f"only {len(pinned)} of 6 REINIT writes fell in the cycle that accepted the request of operation code 3")
+    await env.check_free_counts()
+    await env.finish()
+
+
 # REINIT written while a build runs
 
 # The build after a reset, counted from its first cycle with i_rst_n high:
