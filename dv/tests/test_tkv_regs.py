@@ -1373,7 +1373,8 @@ async def error_arrival(bench: Bench, kind: str, request: Request) -> None:
             transfers = await reader
             await env.settle()
             env.expect(ticket, Status.BAD_REQUEST if kind == "decode" else Status.NOT_ALLOCATED)
-            arrival = ticket.accept_cycle + 1 if kind == "decode" else ticket.response_cycle
+            # A response is written in the cycle before it first shows valid
+            arrival = ticket.accept_cycle + 1 if kind == "decode" else ticket.response_cycle - 1
             what = (
                 f"{kind} error {ticket.request.describe()} accepted at cycle {ticket.accept_cycle}, response valid from "
                 f"{ticket.response_cycle}, record due in cycle {arrival}"
@@ -1417,8 +1418,8 @@ async def test_reg_decode_error_arrival(dut):
 @tkv_test()
 async def test_reg_check_error_arrival(dut):
     """A FREE answered NOT_ALLOCATED leaves its record in the cycle in which
-    its response is written, the first cycle in which it is valid, because
-    stream 0 has no older response waiting."""
+    its response is written, the cycle before the first in which it is
+    valid, because stream 0 has no older response waiting."""
     bench = await Bench.create(dut, seed=322, budget=10_000, name="check error arrival")
     await error_arrival(bench, "check", check_error(bench, bench.rng))
     await bench.finish()
