@@ -78,7 +78,8 @@ BUILDS = {
         tests="test_registers|test_batch_scattered|test_random_mixed|test_reset_under_traffic"
         "|test_alternating_alloc_free|test_frees_behind_batch|test_frees_back_to_back_all_streams"
         "|test_queue_tail_pair_merge|test_batch_not_starved|test_whole_pool_top_order|test_free_held_behind_refilling_allocations"
-        "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow|test_reg_reinit_under_traffic",
+        "|test_reg_reset_values|test_reg_watermark_thresholds|test_reg_error_log_overflow|test_reg_reinit_under_traffic"
+        "|test_reinit_with_decode_error_in_write_cycle",
     ),
     "small": Build(
         "small",
@@ -139,7 +140,7 @@ BUILDS = {
         tests="test_registers|test_alloc_every_order|test_batch_capacity|test_free_errors|test_free_below_queue_head"
         "|test_response_slots|test_random_mixed|test_batch_fails_after_partial_find|test_free_wrong_order_pair"
         "|test_lone_stream_back_to_back|test_reserved_pool|test_batch_not_starved|test_batch_heavy_throughput"
-        "|test_lone_batch_in_spare_room|test_batch_refused_behind_higher_batch",
+        "|test_lone_batch_in_spare_room|test_batch_refused_behind_higher_batch|test_reinit_with_decode_error_in_write_cycle",
     ),
     # One stream with one response slot and one tag bit. Carving tests need
     # 32 blocks of the top order, so the pool is 2^14 pages.
