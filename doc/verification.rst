@@ -27,10 +27,11 @@ random initial state. ``make -C dv targets`` prints every figure with its
 bound. Latency is counted from the accepting edge to the first cycle with the
 response valid, leaving out the cycles in which an older response of its
 stream is valid and not taken. Every FREE and every ALLOC or BATCH answered
-OK is timed against the bounds of ``interface.rst`` ("Performance"). ALLOC
-and BATCH requests answered NO_SPACE or with a decode error, and reserved
-operations, are only logged with their latency ("no space" and "rejected" in
-the run log). The tests also measure the wait at the port and the time from
+OK is timed against the bounds of ``interface.rst`` ("Performance"), and an
+ALLOC or BATCH answered NO_SPACE against the allocation bound as a figure of
+its own (``no space latency``). The scoreboard checks that every decode error
+first shows valid in the cycle after its acceptance, or in the cycle after
+the older response of its stream is taken. The tests also measure the wait at the port and the time from
 the first cycle of ``i_req_valid`` to the response, for frees as well as
 allocations. They check the hold of the allocation turn against ``H`` of
 ``interface.rst`` for the state that the test builds, and the time from valid
