@@ -358,7 +358,8 @@ of the access cycle of its CMD write.
 Only one invalidation or command is in progress at a time. ``o_inv_ready``
 comes from a register. It is low while an invalidation or command is in
 progress (STATUS.BUSY reads 1), in the access cycle of every APB write to
-CMD, and in reset, and it is high otherwise. An invalidation and a command can
+CMD, and in reset up to the cycle that starts at edge ``H`` (see "Reset"),
+and it is high otherwise. An invalidation and a command can
 therefore never be accepted at the same edge.
 
 An invalidation is done when every lookup picked before it has been answered,
