@@ -5,8 +5,8 @@ from __future__ import annotations
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
 
+from test_xlate_inval import LevelTrace
 from test_xlate_review import reads_of, release_beats
 from tkv_xlate_config import current
 from tkv_xlate_env import TrafficMix, XlateEnv, fill_tables, random_traffic, soak_length, xlate_test
@@ -208,23 +208,6 @@ async def beat_against_write(env: XlateEnv, address: int, data: int, delta: int)
     return beat
 
 
-class IrqTrace:
-    """o_irq in every testbench cycle."""
-
-    def __init__(self, env: XlateEnv):
-        self.env = env
-        self.levels: dict[int, int] = {}
-        self._task = cocotb.start_soon(self._run())
-
-    async def _run(self) -> None:
-        dut = self.env.dut
-        while True:
-            await FallingEdge(dut.i_clk)
-            await ReadOnly()
-            value = dut.o_irq.value
-            self.levels[self.env.cycle] = int(value) if value.is_resolvable else -1
-
-
 @xlate_test()
 async def test_xlate_error_log_saturates(dut):
     """268 stray beats: 8 records, ERR_DROPPED stops at 255 while
@@ -280,7 +263,7 @@ async def test_xlate_error_log_races(dut):
     env = await XlateEnv.create(dut, seed=36, budget=20000)
     regs = env.regs
     await env.start({})
-    trace = IrqTrace(env)
+    trace = LevelTrace(env, ("o_irq",))
     await regs.write(REG_IRQ_ENABLE, IRQ_PROTOCOL)
 
     # The first beat raises o_irq from the cycle that starts at r+2
@@ -289,12 +272,12 @@ async def test_xlate_error_log_races(dut):
     env.axi.inject("bad_id")
     await env.cycles(6)
     # Testbench cycle c ends at edge c, so the cycle that starts at edge e is e+1
-    if (trace.levels.get(beat + 2), trace.levels.get(beat + 3)) != (0, 1):
-        env.fail(f"o_irq was {trace.levels.get(beat + 2)} and {trace.levels.get(beat + 3)} in the cycles from edges r+1 and r+2 of a beat at {beat}")
+    if (trace.at("o_irq", beat + 2), trace.at("o_irq", beat + 3)) != (0, 1):
+        env.fail(f"o_irq was {trace.at('o_irq', beat + 2)} and {trace.at('o_irq', beat + 3)} in the cycles from edges r+1 and r+2 of a beat at {beat}")
     clear = await regs.write(REG_IRQ_STATUS, IRQ_MASK)
     await env.cycles(3)
-    if (trace.levels.get(clear.cycle + 1), trace.levels.get(clear.cycle + 2)) != (1, 0):
-        env.fail(f"o_irq was {trace.levels.get(clear.cycle + 1)} and {trace.levels.get(clear.cycle + 2)} around a clear ending at edge {clear.cycle}")
+    if (trace.at("o_irq", clear.cycle + 1), trace.at("o_irq", clear.cycle + 2)) != (1, 0):
+        env.fail(f"o_irq was {trace.at('o_irq', clear.cycle + 1)} and {trace.at('o_irq', clear.cycle + 2)} around a clear ending at edge {clear.cycle}")
 
     for delta in (-1, 0, 1):
         await fill_log(env)
@@ -326,7 +309,7 @@ async def test_xlate_error_log_races(dut):
         if status & IRQ_PROTOCOL != expected:
             env.fail(f"IRQ_STATUS reads 0x{status:x} after a clear {delta} edges from a PROTOCOL event")
         clear_edge = beat + 1 + delta
-        levels = (trace.levels.get(clear_edge + 2), trace.levels.get(clear_edge + 3))
+        levels = (trace.at("o_irq", clear_edge + 2), trace.at("o_irq", clear_edge + 3))
         if levels != irq_after_clear[delta]:
             env.fail(f"o_irq was {levels} in the two cycles after a clear {delta} edges from a PROTOCOL event, not {irq_after_clear[delta]}")
         await pop_all(env)
