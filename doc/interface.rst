@@ -553,8 +553,8 @@ Interrupt
 
 IRQ_STATUS collects events. A bit is set at the end of the cycle of its
 event, so a read whose setup is in the next cycle returns it. The bit stays
-set until software writes 1 to it. An event in the same cycle as the write wins, and
-the bit stays set.
+set until software writes 1 to it. An event in the same cycle as the write
+wins, and the bit stays set.
 
 ===  ==========  ============================================================
 Bit  Name        Event
@@ -577,9 +577,9 @@ from the reserved ranges in RSV_BASE_i and RSV_COUNT_i. ``o_req_ready`` falls
 in the cycle after the write, and every request accepted before it runs to
 completion and is answered as usual. Once the engine is idle (see "Reset and
 initialization"), every live allocation is discarded and the initializer runs
-as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1
-from the write until the pool is built, and acceptance then resumes.
-CTRL.REINIT reads 0 during the build after a reset. Writing 0 has no effect.
+as after reset. CTRL.REINIT and STATUS.INIT_BUSY read 1 from the write until
+the pool is built, and acceptance then resumes. CTRL.REINIT reads 0 during
+the build after a reset. Writing 0 has no effect.
 Responses that are valid and not yet taken stay valid. The error log,
 ERR_DROPPED, the thresholds, IRQ_ENABLE and the reserved-range registers keep
 their values. A reset sets the reserved-range registers back to the
