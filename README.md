@@ -275,17 +275,17 @@ zero.
 | `tkv_frontend` (`make pnr-tkv_frontend`, four cores, 1 h 22 min) | this commit's | 40,029 | +39.6 | +72.5 | +510.8 | +36.5 | 0 | 0 |
 | `tkv_order_table` (`make pnr-tkv_order_table`, four cores, 1 h 54 min) | 00dc5f1, the same logic | 31,841 | +69.0 | +49.7 | +686.7 | +20.7 | 0 | 0 |
 | `tkv_issue` (`make pnr-tkv_issue`, three cores, 27 min) | this commit's | 18,714 | +75.6 | +70.4 | +559.6 | +33.7 | 0 | 0 |
+| `tkv_split_engine` (`make pnr-tkv_split_engine`, four cores, 1 h 23 min) | this commit's | 15,817 | +195.1 | +100.2 | +616.5 | +49.4 | 0 | 0 |
 | `tkv_free_map_0` (`make pnr-tkv_free_map_0`, 2 macros, three cores, 55 min) | 6cb9c83, the same logic | 14,560 | +94.9 | +65.4 | +808.9 | +23.6 | 0 | 0 |
 | `tkv_regs` (`make pnr-tkv_regs`, three cores, 26 min) | this commit's | 10,567 | +717.7 | +78.0 | +884.9 | +37.7 | 0 | 0 |
 | `tkv_free_map_9` (`make pnr-tkv_free_map_9`, three cores, 14 min) | this commit's | 6,082 | +282.7 | +72.7 | +912.9 | +36.9 | 0 | 0 |
 | `tkv_init` (`make pnr-tkv_init`, three cores, 11 min) | this commit's | 4,325 | +838.5 | +92.8 | +892.0 | +45.0 | 0 | 0 |
 | `tkv_coalesce` (`make pnr-tkv_coalesce`, 60 um square die, three cores, 6 min) | this commit's | 1,401 | +1,005.2 | +65.3 | +1,201.3 | +31.4 | 0 | 0 |
 
-The split engine's layout (`make pnr-tkv_split_engine`, three cores) was in
-its detailed route when this commit was made, with 1,017 violations left
-after two repair iterations, so it has no figure on this RTL yet. Its
-report from an earlier session, on the same split engine RTL, is no longer
-on the machine.
+Every unit is clean at both corners on this RTL, but `make pnr` has not run
+as one job over all nine. The split engine's run came on a later machine
+than the other eight, so `make pnr-table` gave its row from a report folder
+of its own. Its time is wall clock with simulations and a CI run beside it.
 
 The order table and the order-0 free map were laid out on earlier commits
 whose synthesizable code of those units is this commit's: since then the
@@ -460,10 +460,9 @@ is not claimed yet. On this RTL the spilled-queue batch (review row W10)
 meets every bound, the repeat rule is one rule in the interface and the RTL,
 every module is under 600 lines of logic, and the front end, the issue unit,
 the initializer, the order-9 free map, the register block and the
-coalescing engine have clean layouts beside the order table and the order-0
-free map. Still to do on this RTL before 1.0: the split engine's layout (it
-was routing when this commit was made), `make synth-default`, `make gls` and
-the 27-corner sweep. Two targets stay missed after their attempts and are
+coalescing engine have clean layouts beside the order table, the order-0
+free map and the split engine. Still to do on this RTL before 1.0:
+`make synth-default`, `make gls` and the 27-corner sweep. Two targets stay missed after their attempts and are
 listed below with their best figures: 533 MHz once the whole 2^14-page
 design is placed, and the FREE queued behind an allocation of review row
 Y3. No data corruption or hang is known. The companion blocks are later
@@ -491,9 +490,9 @@ Each item gives what is missing or missed and why.
   that are now cut. The units meet timing in their own layouts, so the miss
   comes from the whole design's placement. The full-size build has not
   been synthesized on this RTL (`make synth-default`).
-- `make pnr` has not passed as a whole on this RTL, because the split
-  engine's layout was still routing when this commit was made. Every other
-  unit is clean on it.
+- `make pnr` has not run as one job on this RTL. Each of its nine units has
+  a clean layout of its own on this RTL, and the split engine's row comes
+  from a run on a later machine than the other eight.
 - A FREE queued behind an allocation can still wait for a free map's drain
   when FREEs accepted before the allocation evict into that map after the two
   cycles that its busy-soon flag covers at the allocation's grant (review row
