@@ -152,14 +152,17 @@ values in the latency, throughput and fairness rows, which were read again from 
 adds the free latency of `test_free_behind_alloc_among_evicting_frees` on
 the chain build (review row Y3). Each is the worst value over every test of the
 build that measures it. Latency is counted from the accepting clock edge to
-the first cycle with the response valid. The bounds are those of the
-requirements.
+the first cycle with the response valid, leaving out the cycles in which an
+older response of its stream waits to be taken. The bounds are those of the
+requirements. The NO_SPACE row comes from the run of `.ci/run` on 0c8a05d,
+whose RTL is this commit's.
 
 | Figure | Bound | default | mid | small | chain | edge |
 | --- | --- | --- | --- | --- | --- | --- |
 | Allocation latency (cycles) | 20 | 15 | 14 | 11 | 16 | 16 |
 | Batch latency (cycles) | 20 | 13 | 12 | 8 | 13 | 15 |
 | Batch right behind a batch (cycles) | 20 | 12 | 13 | 12 | 13 | 14 |
+| ALLOC or BATCH answered NO_SPACE (cycles) | 20 | 12 | 15 | 10 | 12 | 12 |
 | Free latency (cycles) | 2*MAX_ORDER+8 | 15 of 28 | 15 of 28 | 12 of 16 | 17 of 16 (listed, row Y3) | 15 of 22 |
 | Delay of an allocation by a free, `test_full_pool_free_then_alloc` (cycles) | 4 | not run | 3 | 3 | 3 | not run |
 | Delay of an allocation by a free, `test_free_behind_spilled_refill` (cycles) | 4 | not run | 3 | 0 | 0 | not run |
