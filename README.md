@@ -93,14 +93,12 @@ a virtual environment and then runs it. The default, small, mid and chain
 builds each run as several simulations of one compiled model, split by test
 module (`SHARDS_<build>` in `dv/Makefile`), and their results are merged.
 Every mutant run takes a job slot of make, at most `MUTANT_JOBS` (4) at
-once. `.ci/run` on commit 122f423, on a clean clone with an empty HOME and
-an 8-core machine that also ran one unit layout and a placed synthesis
-beside it, passed every target in 36 minutes (2,143 s): lint, elab, the
-unit tests, the top-level tests of the allocator's eight builds and the
+once. `.ci/run` on commit 0c8a05d, on a clean clone with an empty HOME and
+an 8-core machine that ran one unit layout beside it for its first 35
+minutes, passed every target in 43 minutes (2,560 s): lint, elab, the unit
+tests, the top-level tests of the allocator's eight builds and the
 translation unit's five, the figures, code coverage of both blocks, the
-cover points, eleven proofs and 46 mutants (45 killed, one waived). In that
-run the allocator's top-level builds waited for the translation unit's,
-which the Makefile now runs side by side.
+cover points, eleven proofs and 46 mutants (45 killed, one waived).
 
 | Target | What it runs |
 | --- | --- |
@@ -252,7 +250,8 @@ Mutants (`make mutants`): of the thirty deliberate one-line faults in
 `dv/mutants/mutants.tsv`, all 15 control faults and 14 of the 15 data faults
 are killed, 14 by unit tests and 15 by one top-level test each on the small
 or chain build (`make mutants` inside `.ci/run` on 122f423, with the
-translation unit's rows, 45 killed and 1 waived). The five rows whose lines the rework for placed timing
+translation unit's rows, 45 killed and 1 waived, and the same count on
+0c8a05d). The five rows whose lines the rework for placed timing
 rewrote were drawn again with `shuf`, as the table's header records, and
 four of them are killed by an RTL assertion rather than by a check of the
 test itself. One data fault is waived with its reason in the table: a
@@ -261,7 +260,8 @@ reset value that is never read (d02). d01, waived before, is killed by
 the spare queue entries is accepted in the cycle after its valid rises.
 The translation unit's sixteen faults in `dv/mutants/xlate_mutants.tsv`
 are all killed by one top-level test each on the xl_small or xl_mid build,
-seven by a check of the test and nine by an RTL assertion, in the same run.
+seven by a check of the test and nine by an RTL assertion, in the same run
+and again on 0c8a05d.
 Three of them (x07, x09, x14) are caught only by the assertion that one key
 holds one valid way, and no test shows that the scoreboard would see the old
 page such a second way returns.
@@ -398,7 +398,7 @@ and interrupt. The C header is `sw/include/tkv_xlate_regs.h`.
 | `xl_xinit` | 8 | 64 x 4 | 8 | 8 | as default, from a random initial state, five tests |
 | `xl_wide` | 8 | 256 x 4 | 16 | 16 | TAG_W 16, SEQ_W 10, BLOCK_W 20, ADDR_W 48, two RAMs a way, eleven tests |
 
-`make test` runs 50 to 52 top-level tests on each of the first three builds and
+`make test` runs 55 to 57 top-level tests on each of the first three builds and
 the subsets on the other two (`make -C dv test-xlate`). Every response is
 checked against the set of legal answers of the reference model
 (`dv/model/tkv_xlate_model.py`), every AR and R cycle against the AXI4 rules,
