@@ -1064,7 +1064,6 @@ async def test_reinit_turn_among_free_flood(dut):
     await env.finish()
 
 
-
 # Pages of one level-1 word at order 0. Over one free block per leaf word
 # the walker brings about one block a cycle, and at 2^14 pages no FREE was
 # held for more than 7 cycles (make -C dv test-mid), so only the level-1
